@@ -1,0 +1,655 @@
+=====================================
+sojourn-puf controller specification
+=====================================
+
+.. contents::
+   :depth: 2
+
+1. Overview
+===========
+
+sojourn-puf is the digital controller around an analog arbiter-PUF hard macro
+(two symmetric multiplexer delay chains, the delay-difference test circuit
+(DDTC) and a delay select). It runs a small command program that drives the
+two-stage response-feedback scheme of "A Response-Feedback-Based Strong PUF
+with Improved Strict Avalanche Criterion and Reliability" (Sensors, 2024;
+"the paper" below), Section 4, with the paper's two-level reliability
+improvement (Section 4.3) and a reliability screen with majority voting.
+
+::
+
+  Wishbone B4 pipelined slave (32 bit)                  PUF hard macro (analog)
+           |                                        +--------------------------+
+     +-----v------+    +---------+                  | mux chains, DDTC, dsel   |
+     | puf_host_if|--->| puf_csr |--> irq_o         +--^--------^-------+------+
+     +--+---+--+--+    +----+----+                     |chal    |launch | r1 r2 r3 done
+        |   |  |  start/abort|                         |        |       v (async)
+        |   |  |       +-----v---------+  fetch        |        |   +-----------+
+        |   |  +------>| puf_prog_mem  |<------+       |        +---| eval_ctrl | 4x sync_2ff
+        |   |          +---------------+       |       |            +--^----+---+
+        |   |                          +-------+-----+ |        eval req | result
+        |   |                          |puf_sequencer| |               |    v
+        |   |                          +------+------+ |          +----+---------+
+        |   |                        stage op |        |          |  puf_tlri    |
+        |   |                          +------v------+ |          +----+---------+
+        |   |                          |puf_stage_ctrl|<------ decision
+        |   |                          +--+------+---+ |
+        |   |          final bits         |      | shift / init / commit / next
+        |   |   +--------------+          |   +--v-------+   +-----------+
+        |   |   | puf_resp_asm |<---------+   | puf_lfsr |-->| puf_mixer |--> puf_challenge_o
+        |   |   +------+-------+              +----------+   +-----------+
+        |   v pop      | words, commit, discard
+        |  +-----------v---+
+        +--| puf_resp_fifo |
+           +---------------+
+
+One clock domain (``clk_i``). The only clock-domain crossing is the four macro
+outputs, which pass through ``puf_sync_2ff`` cells inside ``puf_eval_ctrl``.
+
+2. Parameters
+=============
+
+================  =======  ==========================================================
+parameter         default  legal values (anything else stops elaboration)
+================  =======  ==========================================================
+N_STAGES          64       32 .. 128, multiple of 4
+EVAL_CYCLES       4        2 .. 15
+MAX_VOTES         7        odd, 1 .. 1023
+PROG_DEPTH        32       power of two, 4 .. 128 (words)
+RESP_FIFO_DEPTH   8        power of two, 2 .. 128 (32-bit words)
+================  =======  ==========================================================
+
+Derived: ``CHAL_WORDS = ceil(N_STAGES/32)`` (1 .. 4), ``IDX_W =
+$clog2(N_STAGES)``, ``PC_W = $clog2(PROG_DEPTH)``. Vote counts, loop counts,
+stage-2 bit counts and the program counter use the fixed widths of
+``puf_pkg`` (section 10), so that structs do not depend on parameters.
+
+3. Ports of ``sojourn_puf``
+===========================
+
+===================  =====  ============  ===========================================
+port                 dir    width         meaning
+===================  =====  ============  ===========================================
+clk_i                in     1             the single clock (400 MHz target)
+rst_ni               in     1             active-low reset, asynchronous assert,
+                                          synchronous deassert (section 15)
+wb_cyc_i             in     1             Wishbone B4 pipelined slave
+wb_stb_i             in     1
+wb_we_i              in     1
+wb_adr_i             in     12            byte address; bits [1:0] ignored
+wb_dat_i             in     32
+wb_sel_i             in     4
+wb_dat_o             out    32            from a flop
+wb_ack_o             out    1             from a flop
+wb_err_o             out    1             from a flop
+wb_stall_o           out    1             combinational (section 11.1)
+irq_o                out    1             from a flop
+puf_challenge_o      out    N_STAGES      from a flop; bit i drives mux stage i
+puf_delay_sel_o      out    1             from a flop; 0: delay 10, 1: delay 12
+puf_launch_o         out    1             from a flop
+puf_r1_i             in     1             asynchronous: arbiter 1 (plain response)
+puf_r2_i             in     1             asynchronous: arbiter 2 (upper path + D)
+puf_r3_i             in     1             asynchronous: arbiter 3 (lower path + D)
+puf_done_i           in     1             asynchronous: all three arbiters resolved
+===================  =====  ============  ===========================================
+
+4. Macro contract and evaluation timing
+=======================================
+
+The block assumes of the analog macro:
+
+1. Challenge and delay select change only while launch is low, and are stable
+   for at least one clock period before launch rises.
+2. Launch rising starts the race. r1, r2, r3 settle no later than done rises
+   and stay stable while launch is high. A healthy macro raises done in time to
+   be sampled at the EVAL_CYCLES-th clock edge after launch.
+3. Launch falling resets the arbiters: done falls within one clock period;
+   r1..r3 may then change.
+
+Schedule, launch rising at edge L; ``done_s`` is done after two synchronizer
+flops; k is the first cycle in which ``done_s`` reads 1::
+
+  edge        L    L+1   L+2  ..   L+k  L+k+1  L+k+2  L+k+3 = next L
+  launch    __/~~~~~~~~~~~~~~~~~~~~~~~~~~~~\_____________/~~~~
+  done_s    ______(must be 0)_______/~~~~~~~~~~~~~\__________
+  capture                                 ^ r_s captured (edge L+k+1)
+  decision                                       ^ fb, collector, LFSR,
+                                                   challenge registered (L+k+2)
+  eval req                                              (cycle L+k+2) -> launch
+
+* k is 2 at the earliest and EVAL_CYCLES+1 at the latest (done sampled by the
+  first synchronizer flop at edge L+EVAL_CYCLES). The evaluation lasts k+3
+  cycles, at most EVAL_CYCLES+4.
+* ``done_s`` reading 1 in cycle L+1 means done was already high at launch (no
+  return to zero): error MACRO_STUCK. Launch falls at edge L+2.
+* ``done_s`` still 0 in cycle L+EVAL_CYCLES+1: error MACRO_TIMEOUT. Launch
+  falls at edge L+EVAL_CYCLES+2.
+* At edge L+k+1 launch falls and the capture register takes the synchronized
+  r1..r3 (``r_s``). The values sampled were taken by the first synchronizer flop
+  at edge L+k, a full period after done rose, so they are settled. This is the
+  only read of r1..r3. A metastable settle before done, or a change after
+  launch falls, reaches only synchronizer flops that are not sampled then: the
+  feedback path sees one registered, resolved 0 or 1 per evaluation.
+* The result is valid in cycle L+k+1 (one cycle). The decision is combinational
+  in that cycle and registered at edge L+k+2 together with the next challenge.
+* Launch rises only after it has been low for at least two full cycles (return
+  to zero); the counter for this is reset to "not yet" by reset.
+* A vote repeats the evaluation with the challenge register unchanged.
+* Abort (zeroize) drops launch at the next edge; nothing is returned.
+
+5. The algorithm
+================
+
+5.1 Conventions
+---------------
+
+State bits q0 .. q(n-1), written left to right. The Galois shift (multiply by
+x modulo f)::
+
+  q'(0) = g0 & q(n-1)
+  q'(i) = q(i-1) ^ (g(i) & q(n-1))      for i = 1 .. n-1
+
+The POLY registers hold g0 .. g(n-1); x^n is implied. The challenge bit c(i)
+drives mux stage i (1-based stage i+1).
+
+Feedback positions are the 1-based stages n/4, n/2 and 3n/4, i.e. bit indices
+n/4-1, n/2-1, 3n/4-1 (15, 31 and 47 at n = 64).
+
+* STAGE1 (initialization plus n cycles):
+
+  - initialization: fb = 0, collector = 0, challenge = Q (the current LFSR
+    state, no shift; after SEED this is C); one decision: a reliable decision
+    sets fb to its value; nothing is collected.
+  - cycle i = 1 .. n: shift Q; challenge = Q with fb XORed into the three
+    feedback positions; decision: reliable: fb = value, collector(i-1) =
+    value; unreliable: fb unchanged, collector(i-1) = 0.
+
+* STAGE2 with bit count m: m times: shift Q; challenge = Q ^ collector; the
+  decision's value is one final bit. No feedback. A later STAGE2 continues the
+  same LFSR sequence.
+
+A 64-bit response without voting takes 1 + 64 + 64 = 129 evaluations.
+
+5.2 Normative example
+---------------------
+
+The paper's Section 4.1 / Figure 7 example, n = 4, f(x) = x^4 + x^3 + 1
+(g = 1,0,0,1), feedback into the third stage only (bit index 2), C = 1010:
+
+=====  =========  ====  =============  ==========================
+cycle  Q          fb    challenge      response (reliable?)
+=====  =========  ====  =============  ==========================
+init   1010       0     1010           r0 = 1 (yes) -> fb = 1
+1      0101       1     0111           r1 = 0 (no)  -> collect 0
+2      1011       1     1001           r2 = 1 (yes) -> collect 1
+3, 4   ...                             (collector ends 0100)
+5      0011             0111           R bit 0 = 0
+6      1000             1100           R bit 1 = 1
+7      0100             0000           R bit 2 = 0
+8      0010             0110           R bit 3 = 1
+=====  =========  ====  =============  ==========================
+
+Final response R = 0101. The C model's example test reproduces these values.
+
+6. Two-level reliability (``puf_tlri``)
+=======================================
+
+Each evaluation gives r1, r2, r3; the screen flags it reliable when r1 = r2 =
+r3 (the DDTC's r2 = r3 test). V is the vote count (odd, 1 .. MAX_VOTES) and
+M = (V+1)/2. Counters per bit: ``evals``, ``flags`` (screen-reliable
+evaluations), ``ones`` (evaluations with r1 = 1). ``nonflags = evals -
+flags``, ``zeros = evals - ones``.
+
+=============  ===================================  ====================================  ==========================
+mode           evaluations per bit                  stage-1 (and init) decision           stage-2 bit
+=============  ===================================  ====================================  ==========================
+OFF (0)        1                                    reliable = flag, value = r1           r1
+UNRELIABLE (1) 1; if that one is not flagged,       first flagged: reliable, value r1;    first flagged: r1;
+               continue to V in all                 else reliable = flags >= M,           else ones >= M
+                                                    value = ones >= M
+ALL (2)        V (the paper's TLRI)                 reliable = flags >= M,                ones >= M
+                                                    value = ones >= M
+PURE (3)       V (pure-voting baseline, screen      reliable = 1, value = ones >= M       ones >= M
+               bypassed: the paper's delay 0)
+=============  ===================================  ====================================  ==========================
+
+Counts include the first evaluation. Early exit (VOTE option E) stops a bit
+as soon as the result can no longer change:
+
+* stage 1, ALL and UNRELIABLE after an unflagged first evaluation: done when
+  ``nonflags >= M`` (unreliable; value unused) or when ``flags >= M`` and
+  (``ones >= M`` or ``zeros >= M``).
+* stage 2 (ALL, UNRELIABLE after an unflagged first) and PURE in both stages:
+  done when ``ones >= M`` or ``zeros >= M``.
+
+Without early exit a bit ends after exactly V evaluations (1 for OFF and for a
+flagged first evaluation in UNRELIABLE). The value is always ``ones >= M`` at
+the end (for OFF and a flagged first: r1). The model implements the same
+rules, so evaluation counts match bit for bit.
+
+7. Command program
+==================
+
+Instruction word: ``[31:28]`` opcode, ``[27:0]`` fields. Fields not listed are
+reserved and must be 0, else ILLEGAL_OP.
+
+======  ======  =========================================  ==========================================  ============================
+opcode  name    fields                                     effect                                      error
+======  ======  =========================================  ==========================================  ============================
+0x1     POLY    none                                       taps <- POLY registers                      all zero: ZERO_POLY
+0x2     SEED    none                                       Q <- CHALLENGE registers; fb, collector,    all zero: ZERO_SEED
+                                                           stage-1-seen cleared
+0x3     DSEL    [7:0] delay                                delay select: 10 -> 0, 12 -> 1              other value: ILLEGAL_OP
+0x4     VOTE    [2:0] mode, [3] early exit E,              mode and vote count V                       mode > 3, V even, V = 0,
+                [25:16] V                                                                              V > MAX_VOTES: ILLEGAL_OP
+0x5     STAGE1  none                                       initialization + N_STAGES decisions         taps zero: ZERO_POLY, else
+                                                                                                       Q zero: ZERO_SEED
+0x6     STAGE2  [11:0] bit count m (1 .. 4095)             m final bits                                m = 0: ILLEGAL_OP; no STAGE1
+                                                                                                       since SEED: SEQUENCE
+0x7     PUSH    none                                       commit pending words, partial word          section 8
+                                                           zero-padded
+0x8     LOOP    [7:0] target T, [19:8] count K             section 7.1                                 T >= own PC, or another
+                                                                                                       LOOP active: ILLEGAL_OP
+0x9     HALT    none                                       end of run, DONE interrupt
+other                                                                                                  ILLEGAL_OP
+======  ======  =========================================  ==========================================  ============================
+
+At START the run configuration is reset: delay select 0 (delay 10), vote mode
+OFF with V = 1 and E = 0, no loop active, stage-1-seen cleared. Taps, Q, fb,
+collector and the challenge output are zero at START (zeroized at the end of
+every run and at reset), so every program loads POLY and SEED.
+
+7.1 LOOP
+--------
+
+One loop register set: ``active``, ``loop_pc``, ``remaining`` (12 bits). At a
+LOOP at PC P with target T and count K:
+
+* T >= P: ILLEGAL_OP.
+* ``active`` and ``loop_pc != P`` (a second loop while one runs): ILLEGAL_OP.
+* not ``active``: if K = 0, fall through; else ``active = 1``, ``loop_pc = P``,
+  ``remaining = K - 1``, jump to T.
+* ``active`` (``loop_pc = P``): if ``remaining = 0``, ``active = 0`` and fall
+  through; else ``remaining -= 1`` and jump to T.
+
+The body thus runs K+1 times in all.
+
+7.2 Execution timing
+--------------------
+
+* The START write's acceptance edge reads program word 0; the word is decoded
+  in the next cycle.
+* POLY, SEED, DSEL, VOTE, LOOP and HALT take one cycle each and wait for
+  stage_ctrl to be idle (so that configuration never changes under a running
+  stage op). PUSH also waits for idle and then for the response path (section
+  8).
+* A STAGE op is handed to stage_ctrl through a valid/ready handshake. stage_ctrl
+  is ready when idle and in the decision cycle of the last decision of the
+  current op, so STAGE1 followed by STAGE2 (or STAGE2 by STAGE2) costs no
+  cycle: the next op's first launch follows the last decision by one cycle,
+  as inside an op. Once a STAGE op is accepted the sequencer moves on.
+* An instruction's error is raised only when the instruction executes: for a
+  non-stage op when stage_ctrl is idle, for a stage op when stage_ctrl would
+  accept it. Errors therefore occur in program order.
+* PC_OVERFLOW: the instruction at PROG_DEPTH-1 completes (a STAGE op: when it
+  has finished its bits) without HALT or a taken LOOP.
+
+8. Response path
+================
+
+Final bits are packed in generation order, LSB first: bit 0 of word 0 is the
+first final bit. When a word fills (32 bits) it is written to the FIFO as
+*pending* in the same cycle as its last bit. PUSH writes a partial word (zero
+padded; nothing if the partial word is empty) and moves the committed pointer
+to the pending one. Only committed words are visible to the host (level, pop,
+FIFO interrupt). On HALT, error or abort the pending pointer returns to the
+committed one and the partial word is dropped: no partial response is ever
+released.
+
+When a word must be written and the FIFO is full:
+
+* some entries are committed (host can pop): stage_ctrl does not launch the
+  first evaluation of the next stage-2 bit, and PUSH does not complete, until
+  the host pops;
+* every entry is pending: the run can never finish: error RESP_OVERFLOW.
+
+stage_ctrl checks for room before it launches the first evaluation of each
+stage-2 bit, so every final bit is accepted when its decision is made.
+
+A newly committed word becomes visible to the host (level, empty, FIFO
+interrupt) one cycle after the commit edge.
+
+9. Errors
+=========
+
+=====  ================  ====================================================  ===========
+code   name              cause                                                 ERR_PC
+=====  ================  ====================================================  ===========
+0      NONE
+1      ZERO_SEED         SEED with all-zero CHALLENGE; STAGE1 with Q zero      the op
+2      ZERO_POLY         POLY with all-zero POLY; STAGE1 with taps zero        the op
+3      ILLEGAL_OP        unknown opcode, bad field, reserved bits set          the op
+4      SEQUENCE          STAGE2 without STAGE1 since SEED                      the op
+5      PC_OVERFLOW       ran past the last word                                PROG_DEPTH
+6      MACRO_TIMEOUT     done not seen by cycle L+EVAL_CYCLES+1                the stage op
+7      MACRO_STUCK       done already high in cycle L+1                        the stage op
+8      RESP_OVERFLOW     section 8                                             the op
+9      ABORTED           CTRL.ABORT while running                              current PC
+=====  ================  ====================================================  ===========
+
+On an engine error: the code and PC latch (until the next START), the ERROR
+interrupt cause sets, pending words are discarded, the datapath is zeroized
+and the engine stops. ABORT in the same cycle as another error wins.
+
+10. Shared definitions (``rtl/puf_pkg.sv``)
+===========================================
+
+``puf_pkg`` holds the fixed widths, the enums (opcode ``puf_opcode_e``, error
+``puf_err_e``, vote mode ``puf_vote_mode_e``, CSR select ``puf_csr_sel_e``)
+and the packed structs that cross unit boundaries:
+
+=========================  ====================================================
+struct                     fields
+=========================  ====================================================
+``puf_vote_cfg_t``         mode, early_exit, count[9:0]
+``puf_stage_op_t``         stage2 (0: STAGE1), count[11:0] (stage-2 bits)
+``puf_eval_result_t``      r1, r2, r3
+``puf_decision_t``         reliable, value
+``puf_csr_req_t``          wr, rd, sel (``puf_csr_sel_e``), word[1:0], wdata
+``puf_prog_req_t``         wr, rd, addr[7:0], wdata
+``puf_seq_status_t``       running, err_code, err_pc[7:0], pc[7:0]
+=========================  ====================================================
+
+11. Host interface and register map
+===================================
+
+11.1 Wishbone
+-------------
+
+32-bit Wishbone B4 pipelined slave. A request is accepted in a cycle with
+``cyc & stb & !stall``. Every accepted request gets exactly one ACK or ERR,
+registered, in the cycle after acceptance, in order; back-to-back requests at
+full rate. ``wb_stall_o`` is high only in the first cycle of a program-memory
+read while idle (the synchronous RAM needs that cycle to present the word); all
+other requests are accepted at once. ``wb_dat_o`` is a flop: the read data of
+an ACKed read, 0 otherwise.
+
+Every write must be a full word (``sel = 4'hF``); any other ``sel`` on a write
+is answered with ERR and has no effect. Reads ignore ``sel``.
+
+11.2 Registers
+--------------
+
+============  ==============  ======  =========================================================
+offset        name            access  fields (reset value 0 unless noted)
+============  ==============  ======  =========================================================
+0x000         ID              RO      0x5350_0100 ("SP", version 1.0)
+0x004         PARAM0          RO      [7:0] N_STAGES, [15:8] EVAL_CYCLES, [25:16] MAX_VOTES
+0x008         PARAM1          RO      [7:0] PROG_DEPTH, [15:8] RESP_FIFO_DEPTH
+0x010         CTRL            W/R     W: [0] START, [1] ABORT, [2] LOCK (sticky until reset);
+                                      R: [2] LOCK, rest 0
+0x014         STATUS          RO      [0] RUNNING, [1] LOCKED, [7:4] ERR_CODE, [15:8] ERR_PC,
+                                      [23:16] PC, [31:24] FIFO_LEVEL (committed words)
+0x018         IRQ_STATUS      RW1C    [0] DONE, [1] ERROR (write 1 clears); [2] FIFO (live,
+                                      read-only: THRESH != 0 and FIFO_LEVEL >= THRESH)
+0x01C         IRQ_ENABLE      RW      [2:0]
+0x020         FIFO_THRESH     RW      [7:0]
+0x024         EVAL_COUNT      RO      completed evaluations since START (saturates)
+0x028         RELIABLE_COUNT  RO      stage-1 decisions (not initialization) that were reliable,
+                                      since START (saturates)
+0x02C         FIFO_DATA       RO      read pops the oldest committed word
+0x040 + 4w    CHALLENGE[w]    RW      w < CHAL_WORDS; bits c(32w) .. c(32w+31); bits at or
+                                      above N_STAGES read 0 and ignore writes
+0x060 + 4w    POLY[w]         RW      same layout, g(32w) .. g(32w+31)
+0x400 + 4i    PROG[i]         RW      i < PROG_DEPTH
+============  ==============  ======  =========================================================
+
+CTRL write while idle: START starts a run (ABORT is ignored); LOCK sets. While
+running: a write with START set is ERR (no effect at all); otherwise ABORT
+aborts the run (error ABORTED) and LOCK sets. At START: ERR_CODE and ERR_PC
+clear, EVAL_COUNT and RELIABLE_COUNT clear.
+
+11.3 Wishbone ERR cases
+-----------------------
+
+* unmapped address (holes, CHALLENGE/POLY words at or above CHAL_WORDS, PROG
+  beyond PROG_DEPTH);
+* a write with ``sel != 4'hF``; a write to a read-only register;
+* a write to PROG, CHALLENGE or POLY while running or while LOCKED;
+* a read of PROG while running (its read port belongs to the sequencer);
+* a read of FIFO_DATA with no committed word (nothing is popped);
+* a CTRL write with START set while running.
+
+12. Interrupt
+=============
+
+``irq_o`` is a flop: the OR of ``IRQ_STATUS & IRQ_ENABLE`` computed from the
+next-state values, so it rises in the same cycle as the status bit. DONE sets
+when a run ends by HALT, ERROR when it ends by an error (ABORTED included).
+
+13. Reset and zeroization
+=========================
+
+``rst_ni`` low resets every flop: engine idle, FIFO empty, counters, status,
+IRQ, LOCK and configuration cleared, macro outputs low. The RAM arrays (program
+and FIFO storage) keep their contents; the program must be reloaded after
+reset.
+
+Q, taps, the collector, fb, the captured r values, the vote counters and the
+challenge output are readable by no register. They are zeroized at HALT, at an
+error, at abort and at reset. Only committed final responses leave the block.
+
+14. Performance targets
+=======================
+
+* Every evaluation at most EVAL_CYCLES+4 cycles from launch to the next launch,
+  at the macro's slowest legal timing.
+* The program POLY, SEED, DSEL 12, VOTE OFF, STAGE1, STAGE2 64, PUSH, HALT: at
+  most 1,040 cycles from the START write's acceptance to irq_o (DONE enabled).
+  129 x 8 = 1,032 cycles of evaluation leave 8 for everything else.
+* 400 MHz on ASAP7 at the slow corner: every macro-facing output and the host
+  read data from flops; the decision path (capture register -> vote counters ->
+  fb -> next challenge register) in one cycle.
+* Reliability: with the delay model tuned to a bare-arbiter reliability of
+  95.81 % and delay 12, final responses reach 95 % reliability with under 35 %
+  of the evaluations that pure voting needs.
+* GSAC: noise off, delay 12, 100 challenges at each flip count 2 .. 64: mean
+  response flip probability within 0.05 of 0.5.
+
+15. Integration notes
+=====================
+
+* ``rst_ni`` must be deasserted synchronously to ``clk_i`` by the integrator's
+  reset synchronizer; it may be asserted at any time.
+* The macro inputs are timed from flops; the macro outputs are treated as
+  asynchronous and must only be read through ``puf_eval_ctrl``.
+* The contract of section 4 is the block's assumption on the analog side.
+
+16. Unit interfaces
+===================
+
+Port names follow ``source_destination_meaning``; ``_i``/``_o`` is the
+direction, ``_q`` marks a flop output inside a unit, ``_d`` its next value.
+Unit short names: host, csr, prog, seq, stage, lfsr, mix, eval, tlri, asm,
+fifo, puf (the macro). All units take ``clk_i`` and ``rst_ni``. Every
+single-cycle strobe is active for exactly one cycle.
+
+``puf_ram_1r1w #(WIDTH, DEPTH)``
+  ``wr_en_i, wr_addr_i, wr_data_i, rd_en_i, rd_addr_i, rd_data_o``. One write
+  port, one synchronous read port: ``rd_data_o`` (a flop) takes
+  ``mem[rd_addr_i]`` at an edge with ``rd_en_i`` and holds otherwise; a read of
+  the address written at the same edge returns the old word. The array is not
+  reset; the read register is reset to 0.
+
+``puf_sync_2ff #(RESET_VALUE)``
+  ``async_i, sync_o``: two flops, reset to RESET_VALUE, nothing else.
+
+``puf_host_if``
+  Wishbone ports; ``csr_host_running_i, csr_host_locked_i``;
+  ``host_csr_req_o`` (``puf_csr_req_t``: one-cycle strobe in the acceptance
+  cycle of a legal CSR access), ``csr_host_rdata_i`` (combinational read data
+  of the selected register); ``host_prog_req_o`` (``puf_prog_req_t``; ``rd`` is
+  high in the stall cycle and the acceptance cycle of an idle PROG read, ``wr``
+  in the acceptance cycle of a legal PROG write), ``prog_host_rdata_i``;
+  ``host_fifo_pop_o`` (acceptance cycle of a legal FIFO_DATA read),
+  ``fifo_host_rdata_i`` (head word, valid whenever not empty),
+  ``fifo_host_empty_i``. ERR decisions (section 11.3) are made here.
+
+``puf_csr``
+  ``host_csr_req_i, csr_host_rdata_o, csr_host_running_o, csr_host_locked_o``;
+  ``csr_seq_start_o`` and ``csr_seq_abort_o`` (combinational strobes in the
+  acceptance cycle of the CTRL write); ``csr_lfsr_seed_o[N_STAGES]``,
+  ``csr_lfsr_poly_o[N_STAGES]``; ``seq_csr_status_i`` (``puf_seq_status_t``),
+  ``seq_csr_done_i`` and ``seq_csr_error_i`` (strobes at the end of a run);
+  ``eval_csr_result_i`` (strobe per completed evaluation),
+  ``stage_csr_reliable_i`` (strobe per reliable stage-1 decision);
+  ``fifo_csr_level_i[7:0]``; ``irq_o``.
+
+``puf_prog_mem #(PROG_DEPTH)``
+  ``host_prog_req_i, prog_host_rdata_o``; ``seq_prog_sel_i`` (1: the sequencer
+  owns the read port), ``seq_prog_rd_i, seq_prog_addr_i[PC_W]``,
+  ``prog_seq_rdata_o``. One ``puf_ram_1r1w``; both read outputs are its read
+  register.
+
+``puf_sequencer #(N_STAGES, PROG_DEPTH, MAX_VOTES)``
+  ``csr_seq_start_i, csr_seq_abort_i``; ``seq_csr_status_o, seq_csr_done_o,
+  seq_csr_error_o``; ``seq_prog_sel_o, seq_prog_rd_o, seq_prog_addr_o,
+  prog_seq_rdata_i``; ``seq_stage_op_valid_o, seq_stage_op_o,
+  stage_seq_op_ready_i, stage_seq_idle_i, stage_seq_error_i,
+  stage_seq_err_code_i``; ``seq_lfsr_poly_load_o, seq_lfsr_seed_load_o,
+  lfsr_seq_poly_in_zero_i, lfsr_seq_seed_in_zero_i, lfsr_seq_taps_zero_i,
+  lfsr_seq_state_zero_i``; ``seq_mix_clear_o`` (SEED: fb and collector to 0);
+  ``seq_tlri_cfg_o`` (``puf_vote_cfg_t``, a flop); ``seq_puf_delay_sel_o`` (a
+  flop); ``seq_asm_push_valid_o, asm_seq_push_ready_i,
+  asm_seq_push_overflow_i``; ``seq_all_zeroize_o`` (strobe at HALT, error and
+  abort: every datapath unit zeroizes, stage_ctrl and eval_ctrl return to idle,
+  resp_asm discards).
+
+``puf_stage_ctrl #(N_STAGES)``
+  ``seq_stage_op_valid_i, seq_stage_op_i, stage_seq_op_ready_o,
+  stage_seq_idle_o, stage_seq_error_o, stage_seq_err_code_o``;
+  ``seq_all_zeroize_i``; ``stage_eval_req_valid_o, eval_stage_req_ready_i,
+  eval_stage_result_valid_i, eval_stage_error_i, eval_stage_err_code_i``;
+  ``stage_tlri_stage2_o, tlri_stage_decision_valid_i,
+  tlri_stage_decision_i``; ``stage_lfsr_shift_o``; ``stage_mix_init_o,
+  stage_mix_commit_o, stage_mix_commit_init_o, stage_mix_commit_index_o[IDX_W],
+  stage_mix_decision_o, stage_mix_next_o, stage_mix_next_stage2_o``;
+  ``stage_asm_bit_valid_o, stage_asm_bit_o, asm_stage_room_i,
+  asm_stage_overflow_i``; ``stage_csr_reliable_o``.
+
+``puf_lfsr #(N_STAGES)``
+  ``seq_lfsr_poly_load_i, csr_lfsr_poly_i, seq_lfsr_seed_load_i,
+  csr_lfsr_seed_i, stage_lfsr_shift_i, seq_all_zeroize_i``;
+  ``lfsr_mix_state_o`` (Q), ``lfsr_mix_state_next_o`` (Q shifted,
+  combinational); ``lfsr_seq_poly_in_zero_o, lfsr_seq_seed_in_zero_o``
+  (zero detect of the CSR inputs), ``lfsr_seq_taps_zero_o,
+  lfsr_seq_state_zero_o``.
+
+``puf_mixer #(N_STAGES)``
+  ``lfsr_mix_state_i, lfsr_mix_state_next_i``; ``stage_mix_*`` as above;
+  ``seq_mix_clear_i, seq_all_zeroize_i``; ``mix_puf_challenge_o`` (a flop).
+  At an edge: ``init``: fb = 0, collector = 0, challenge = Q. ``commit`` (a
+  stage-1 decision): reliable: fb = value, and unless ``commit_init``
+  collector[index] = value; unreliable: unless ``commit_init``
+  collector[index] = 0. ``next``: challenge = Q_next ^ (``next_stage2`` ?
+  collector_d : fb_d at the three feedback positions), where collector_d and
+  fb_d include this edge's commit. ``init`` overrides a commit in the same
+  edge. ``next`` coincides with ``stage_lfsr_shift``.
+
+``puf_eval_ctrl #(EVAL_CYCLES)``
+  ``stage_eval_req_valid_i, eval_stage_req_ready_o`` (idle and return to zero
+  done), ``eval_stage_result_valid_o`` (flop, cycle L+k+1),
+  ``eval_stage_result_o`` (``puf_eval_result_t``, the capture register),
+  ``eval_stage_error_o`` (flop, one cycle), ``eval_stage_err_code_o``;
+  ``seq_all_zeroize_i``; ``eval_puf_launch_o`` (flop); ``puf_eval_r1_i,
+  puf_eval_r2_i, puf_eval_r3_i, puf_eval_done_i`` (asynchronous, each through
+  its own ``puf_sync_2ff``). The result and the error strobes go to stage_ctrl
+  and tlri; the result strobe also counts evaluations in csr.
+
+``puf_tlri #(MAX_VOTES)``
+  ``seq_tlri_cfg_i, stage_tlri_stage2_i, eval_tlri_result_valid_i,
+  eval_tlri_result_i, seq_all_zeroize_i``; ``tlri_stage_decision_valid_o``
+  (combinational: this result ends the bit), ``tlri_stage_decision_o``. The
+  counters advance at each result and clear when a bit ends.
+
+``puf_resp_asm``
+  ``stage_asm_bit_valid_i, stage_asm_bit_i, asm_stage_room_o,
+  asm_stage_overflow_o``; ``seq_asm_push_valid_i, asm_seq_push_ready_o``
+  (the PUSH completes at an edge with valid and ready),
+  ``asm_seq_push_overflow_o``; ``seq_all_zeroize_i`` (discard);
+  ``asm_fifo_wr_en_o, asm_fifo_wr_data_o[32], asm_fifo_commit_o,
+  asm_fifo_discard_o, fifo_asm_full_i, fifo_asm_all_pending_i``.
+
+``puf_resp_fifo #(RESP_FIFO_DEPTH)``
+  ``asm_fifo_*`` as above; ``fifo_asm_full_o, fifo_asm_all_pending_o``;
+  ``host_fifo_pop_i, fifo_host_rdata_o, fifo_host_empty_o``;
+  ``fifo_csr_level_o[7:0]``. A commit in the same edge as a write includes
+  that word. The head is shown ahead (the RAM reads the next read pointer every
+  cycle).
+
+17. Verification
+================
+
+17.1 Delay model (C, ``tests/model/``)
+--------------------------------------
+
+* PRNG: splitmix64: ``s += 0x9E3779B97F4A7C15; z = s; z = (z ^ (z >> 30)) *
+  0xBF58476D1CE4E5B9; z = (z ^ (z >> 27)) * 0x94D049BB133111EB; return z ^ (z >>
+  31)``. Uniform ``u = ((x >> 11) + 1) * 2^-53`` in (0, 1]. Gaussian:
+  Box-Muller from two consecutive uniforms u1, u2: ``sqrt(-2 ln u1) * cos(2 pi
+  u2)``.
+* Stage weights w(0) .. w(n), drawn in that order from a chip generator seeded
+  with ``chip_seed``, each a Gaussian with sigma 1.
+* dt = sum over l = 0 .. n, in that order, of w(l) * phi(l), phi(l) = product of
+  (1 - 2 c(i)) for i = l .. n-1, phi(n) = 1 (the paper's Section 3, Equations
+  (1) to (3)).
+* Each evaluation draws exactly one Gaussian z from a noise generator seeded
+  with ``noise_seed``: t = dt + sigma_noise * z (drawn even when sigma_noise is
+  0). r1 = (t > 0), r2 = (t + D > 0), r3 = (t - D > 0), with D = 10 or 12 from
+  the delay select (the paper's Section 4.3, Equations (7) to (9)).
+* The macro model's resolve times come from the bench's own generator, never
+  from the noise stream.
+
+17.2 DPI entry points (``tests/model/puf_dpi.c``)
+--------------------------------------------------
+
+::
+
+  chandle pm_dpi_delay_new(int n, longint chip_seed, longint noise_seed,
+                           real sigma_noise);
+  void    pm_dpi_delay_eval(chandle h, bit [127:0] chal, int delay,
+                            output bit r1, output bit r2, output bit r3);
+  chandle pm_dpi_run_new(int n, int max_votes, int fifo_depth, int prog_depth,
+                         longint chip_seed, longint noise_seed, real sigma_noise);
+  void    pm_dpi_set_prog(chandle h, int index, int word);
+  void    pm_dpi_set_chal(chandle h, int word_index, int word);
+  void    pm_dpi_set_poly(chandle h, int word_index, int word);
+  void    pm_dpi_set_fault(chandle h, int eval_index, int err_code);
+  void    pm_dpi_run(chandle h);
+  int     pm_dpi_err(chandle h);          int pm_dpi_err_pc(chandle h);
+  int     pm_dpi_num_words(chandle h);    int pm_dpi_word(chandle h, int i);
+  int     pm_dpi_num_evals(chandle h);    int pm_dpi_reliable_count(chandle h);
+  void    pm_dpi_eval_chal(chandle h, int i, output bit [127:0] chal);
+  int     pm_dpi_eval_delay(chandle h, int i);
+  void    pm_dpi_free(chandle h);
+
+``pm_dpi_run`` interprets the program with the rules of sections 5 to 9 and
+records every evaluation's challenge and delay (votes included), the committed
+words in order (the host is assumed to pop all of them), the final error code
+and PC, and the counters. ``pm_dpi_set_fault`` makes evaluation number
+``eval_index`` (0-based) end with MACRO_TIMEOUT or MACRO_STUCK instead of a
+result. Challenge bit i is bit i of the 128-bit vector.
+
+17.3 Benches
+------------
+
+* Unit benches ``tests/tb/unit/<unit>/``, top bench ``tests/tb/top/``. Each
+  build is a Verilator argument file ``build_<variant>.f``; ``runs.txt`` lists
+  ``<variant> <run name> <plusargs>``. A run passes when the simulation exits 0
+  and prints a line ``TEST PASSED`` and no line with ``TEST FAILED`` or
+  ``%Error``.
+* Benches compile ``tests/tb/common/puf_sync_2ff_sim.sv`` instead of
+  ``rtl/puf_sync_2ff.sv``: its first flop settles to a random 0 or 1 (never X)
+  when its input changed within an aperture before the sampling edge.
+* Every bench has a cycle watchdog, runs with assertions on and from random
+  initial state (``+verilator+rand+reset+2``).
