@@ -294,6 +294,50 @@ The body thus runs K+1 times in all.
 * PC_OVERFLOW: the instruction at PROG_DEPTH-1 completes (a STAGE op: when it
   has finished its bits) without HALT or a taken LOOP.
 
+7.3 Run start and end
+---------------------
+
+* ``csr_seq_start_i`` and ``csr_seq_abort_i`` are combinational strobes in the
+  acceptance cycle of the CTRL write. At that edge the sequencer sets RUNNING
+  (start) or ends the run with ABORTED (abort).
+* A run ends at the edge closing the cycle in which HALT executes, an error is
+  raised (own decode, ``stage_seq_error_i``, ``asm_seq_push_overflow_i``) or
+  abort arrives. ``seq_csr_done_o`` (HALT) or ``seq_csr_error_o`` is a
+  combinational strobe in that cycle, RUNNING falls and the code and PC latch at
+  that edge.
+* ``seq_all_zeroize_o`` is a flop, high for the one cycle after the run ends
+  (it fans out to every datapath flop). Units clear at the edge closing that
+  cycle: stage_ctrl and eval_ctrl return to idle (launch falls), tlri clears its
+  counters, LFSR, mixer and capture register clear, resp_asm drops its partial
+  word and the FIFO's pending pointer returns to the committed one.
+* stage_ctrl and eval_ctrl stop by themselves on their own errors (eval_ctrl
+  drops launch; stage_ctrl goes idle) without waiting for the zeroize strobe.
+
+7.4 stage_ctrl handshakes
+-------------------------
+
+* ``stage_seq_op_ready_o`` is high while idle, and in the decision cycle of the
+  op's last decision (``tlri_stage_decision_valid_i`` for the last bit). An op
+  transfers at an edge with valid and ready; at that edge STAGE1 raises
+  ``stage_mix_init_o``, STAGE2 raises ``stage_lfsr_shift_o``,
+  ``stage_mix_next_o`` and ``stage_mix_next_stage2_o``.
+* ``stage_seq_idle_o`` is low from an op's acceptance edge until the edge that
+  registers its last decision (high in the cycle after it, unless a next op was
+  accepted at that edge).
+* ``stage_eval_req_valid_o`` is high from the cycle after the challenge was
+  registered until the request transfers (``eval_stage_req_ready_i``); the
+  launch rises at the transfer edge. Before the first evaluation of a stage-2
+  bit it is held low while ``asm_stage_room_i`` is low; if
+  ``asm_stage_overflow_i`` is high then, stage_ctrl raises
+  ``stage_seq_error_o`` with RESP_OVERFLOW.
+* In the decision cycle (result valid and decision valid) stage_ctrl drives, as
+  combinational strobes registered by the receiving units at the next edge:
+  ``stage_mix_commit_o`` (stage-1 and initialization decisions), the final bit
+  ``stage_asm_bit_valid_o`` (stage 2), ``stage_csr_reliable_o``, and for the
+  next bit of the same op ``stage_lfsr_shift_o`` with ``stage_mix_next_o``. A
+  result without a decision (a vote) leaves the challenge unchanged and
+  requests the next evaluation.
+
 8. Response path
 ================
 
@@ -456,6 +500,24 @@ error, at abort and at reset. Only committed final responses leave the block.
 * GSAC: noise off, delay 12, 100 challenges at each flip count 2 .. 64: mean
   response flip probability within 0.05 of 0.5.
 
+14.1 Timeline of the 1,040-cycle program
+----------------------------------------
+
+Edges counted from the START write's acceptance edge (edge 0), slowest legal
+macro timing (k = EVAL_CYCLES+1 = 5):
+
+==========  ==============================================================
+edge        event
+==========  ==============================================================
+0           word 0 read; RUNNING set
+1 .. 4      POLY, SEED, DSEL, VOTE execute (one each)
+5           STAGE1 accepted: challenge = Q
+6           first launch (L0); launches every 8 cycles: L(j) = 6 + 8 j
+1037        last (129th) decision registered, last word written pending
+1038        PUSH commits
+1039        HALT: DONE set, irq_o rises
+==========  ==============================================================
+
 15. Integration notes
 =====================
 
@@ -511,7 +573,7 @@ single-cycle strobe is active for exactly one cycle.
   ``prog_seq_rdata_o``. One ``puf_ram_1r1w``; both read outputs are its read
   register.
 
-``puf_sequencer #(N_STAGES, PROG_DEPTH, MAX_VOTES)``
+``puf_sequencer #(PROG_DEPTH, MAX_VOTES)``
   ``csr_seq_start_i, csr_seq_abort_i``; ``seq_csr_status_o, seq_csr_done_o,
   seq_csr_error_o``; ``seq_prog_sel_o, seq_prog_rd_o, seq_prog_addr_o,
   prog_seq_rdata_i``; ``seq_stage_op_valid_o, seq_stage_op_o,

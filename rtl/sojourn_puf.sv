@@ -208,7 +208,6 @@ module sojourn_puf
   );
 
   puf_sequencer #(
-      .N_STAGES  (N_STAGES),
       .PROG_DEPTH(PROG_DEPTH),
       .MAX_VOTES (MAX_VOTES)
   ) u_sequencer (
