@@ -25,14 +25,23 @@ lint-slang:
 	slang -q --top sojourn_puf $(RTL_SRC) $(CHK_SRC)
 
 lint-format:
-	verible-verilog-format --verify $(SV_ALL)
+	verible-verilog-format --verify --inplace $(SV_ALL)
 
-# C model self-test, then every bench (unit and top level).
+# C model self-test and measurements, galois check of the test polynomials,
+# NumPy cross-check of the C model; then every bench (unit and top level).
+# Each step runs even when an earlier one failed; the target fails if any did.
+test:
+	rc=0; \
+	$(MAKE) -C tests/model test || rc=1; \
+	python3 tests/model/py/check_polys.py || rc=1; \
+	python3 tests/model/py/cross_check.py || rc=1; \
+	python3 tests/run_benches.py $(BENCH) || rc=1; \
+	exit $$rc
+
 model-test:
 	$(MAKE) -C tests/model test
-
-test: model-test
-	python3 tests/run_benches.py $(BENCH)
+	python3 tests/model/py/check_polys.py
+	python3 tests/model/py/cross_check.py
 
 elab:
 	yosys -q -l build/elab.log -c flow/elab.tcl

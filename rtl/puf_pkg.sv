@@ -10,8 +10,6 @@ package puf_pkg;
   localparam int unsigned LEVEL_W = 8;  // FIFO level as seen by the CSRs
   localparam int unsigned WORD_W = 32;  // host and FIFO word
 
-  // Instruction word layout.
-  localparam int unsigned OPCODE_LSB = 28;
   localparam int unsigned DELAY_SHORT = 10;  // DSEL value for delay select 0
   localparam int unsigned DELAY_LONG = 12;  // DSEL value for delay select 1
 
