@@ -1,0 +1,241 @@
+// Bound checker of puf_csr: interrupt output against the stored causes, LOCK
+// stickiness, run-control strobes, counter behaviour and the CHALLENGE / POLY
+// read-back.
+module puf_csr_chk
+  import puf_pkg::*;
+#(
+    parameter int unsigned N_STAGES        = 64,
+    parameter int unsigned EVAL_CYCLES     = 4,
+    parameter int unsigned MAX_VOTES       = 7,
+    parameter int unsigned PROG_DEPTH      = 32,
+    parameter int unsigned RESP_FIFO_DEPTH = 8
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input puf_csr_req_t                   host_csr_req_i,
+    input logic            [  WORD_W-1:0] csr_host_rdata_o,
+    input logic                           csr_host_running_o,
+    input logic                           csr_host_locked_o,
+    input logic                           csr_seq_start_o,
+    input logic                           csr_seq_abort_o,
+    input puf_seq_status_t                seq_csr_status_i,
+    input logic                           seq_csr_done_i,
+    input logic                           seq_csr_error_i,
+    input logic            [N_STAGES-1:0] csr_lfsr_seed_o,
+    input logic            [N_STAGES-1:0] csr_lfsr_poly_o,
+    input logic                           eval_csr_result_i,
+    input logic                           stage_csr_reliable_i,
+    input logic            [ LEVEL_W-1:0] fifo_csr_level_i,
+    input logic                           irq_o,
+    // Internal state of puf_csr
+    input logic                           irq_done_q,
+    input logic                           irq_error_q,
+    input logic            [   IRQ_W-1:0] irq_enable_q,
+    input logic            [ LEVEL_W-1:0] fifo_thresh_q,
+    input logic            [  WORD_W-1:0] eval_count_q,
+    input logic            [  WORD_W-1:0] reliable_count_q
+);
+
+  localparam int unsigned CHAL_WORDS = (N_STAGES + WORD_W - 1) / WORD_W;
+  localparam logic [WORD_W-1:0] COUNT_MAX = '1;
+  localparam logic [WORD_W-1:0] PARAM0_VALUE = {
+    6'b0, 10'(MAX_VOTES), 8'(EVAL_CYCLES), 8'(N_STAGES)
+  };
+  localparam logic [WORD_W-1:0] PARAM1_VALUE = {16'b0, 8'(RESP_FIFO_DEPTH), 8'(PROG_DEPTH)};
+
+  logic [LEVEL_W-1:0] chk_level_q;
+  logic               chk_fifo_cause;
+  logic               chk_wr_ctrl;
+  logic               chk_wr_irq_status;
+  logic               chk_wr_array;
+  logic [ WORD_W-1:0] chk_seed_word;
+  logic [ WORD_W-1:0] chk_poly_word;
+  logic [ WORD_W-1:0] chk_eval_count_next;
+  logic [ WORD_W-1:0] chk_reliable_count_next;
+
+  // The FIFO level of the previous cycle, against which the interrupt flop
+  // evaluated the FIFO cause.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_level_q <= '0;
+    end else begin
+      chk_level_q <= fifo_csr_level_i;
+    end
+  end
+
+  assign chk_fifo_cause = (fifo_thresh_q != '0) && (chk_level_q >= fifo_thresh_q);
+
+  // Counter values one strobe later, saturating.
+  assign chk_eval_count_next = (eval_csr_result_i && (eval_count_q != COUNT_MAX)) ?
+      eval_count_q + 1'b1 : eval_count_q;
+  assign chk_reliable_count_next = (stage_csr_reliable_i && (reliable_count_q != COUNT_MAX)) ?
+      reliable_count_q + 1'b1 : reliable_count_q;
+  assign chk_wr_ctrl = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_CTRL);
+  assign chk_wr_irq_status = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_IRQ_STATUS);
+  assign chk_wr_array = host_csr_req_i.wr &&
+      ((host_csr_req_i.sel == CSR_CHALLENGE) || (host_csr_req_i.sel == CSR_POLY));
+
+  // CHALLENGE[w] / POLY[w] as the host must read them: missing bits are 0.
+  always_comb begin
+    chk_seed_word = '0;
+    chk_poly_word = '0;
+    for (int unsigned i = 0; i < WORD_W; i++) begin
+      if (32'(host_csr_req_i.word) * WORD_W + i < N_STAGES) begin
+        chk_seed_word[i] = csr_lfsr_seed_o[32'(host_csr_req_i.word)*WORD_W+i];
+        chk_poly_word[i] = csr_lfsr_poly_o[32'(host_csr_req_i.word)*WORD_W+i];
+      end
+    end
+  end
+
+  // The assertions' disable condition reads the asynchronous reset, which the
+  // unit also uses as a flop reset; this is intended and simulation only.
+  /* verilator lint_off SYNCASYNCNET */
+
+  // A host access is either a read or a write.
+  a_req_one_strobe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(host_csr_req_i.wr && host_csr_req_i.rd));
+
+  // irq_o is the registered OR of the enabled causes.
+  a_irq_value :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      irq_o == |({chk_fifo_cause, irq_error_q, irq_done_q} & irq_enable_q));
+
+  // LOCK: never falls without reset, rises only by a CTRL write with LOCK.
+  a_lock_sticky :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_host_locked_o |=> csr_host_locked_o);
+  a_lock_rise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !csr_host_locked_o && !(chk_wr_ctrl && host_csr_req_i.wdata[CTRL_LOCK_BIT]) |=>
+      !csr_host_locked_o);
+  a_lock_set :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_wr_ctrl && host_csr_req_i.wdata[CTRL_LOCK_BIT] |=> csr_host_locked_o);
+
+  // Run control.
+  a_start_idle_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_seq_start_o |-> !seq_csr_status_i.running);
+  a_abort_running_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_seq_abort_o |-> seq_csr_status_i.running && !csr_seq_start_o);
+  a_start_from_ctrl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_seq_start_o |-> chk_wr_ctrl && host_csr_req_i.wdata[CTRL_START_BIT]);
+  a_abort_from_ctrl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_seq_abort_o |-> chk_wr_ctrl && host_csr_req_i.wdata[CTRL_ABORT_BIT]);
+  a_running_passthrough :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_host_running_o == seq_csr_status_i.running);
+
+  // Configuration does not change under a run or after LOCK: the host
+  // interface refuses such writes.
+  a_array_wr_idle_unlocked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_wr_array |-> !seq_csr_status_i.running && !csr_host_locked_o);
+  a_seed_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(host_csr_req_i.wr && (host_csr_req_i.sel == CSR_CHALLENGE)) |=>
+      $stable(
+      csr_lfsr_seed_o
+  ));
+  a_poly_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(host_csr_req_i.wr && (host_csr_req_i.sel == CSR_POLY)) |=> $stable(
+      csr_lfsr_poly_o
+  ));
+
+  // Interrupt causes.
+  a_done_sets :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_csr_done_i |=> irq_done_q);
+  a_error_sets :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_csr_error_i |=> irq_error_q);
+  a_done_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_wr_irq_status && host_csr_req_i.wdata[IRQ_DONE_BIT] && !seq_csr_done_i |=>
+      !irq_done_q);
+  a_error_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      chk_wr_irq_status && host_csr_req_i.wdata[IRQ_ERROR_BIT] && !seq_csr_error_i |=>
+      !irq_error_q);
+  a_done_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !seq_csr_done_i && !chk_wr_irq_status |=> $stable(
+      irq_done_q
+  ));
+  a_error_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !seq_csr_error_i && !chk_wr_irq_status |=> $stable(
+      irq_error_q
+  ));
+
+  // Counters: cleared by START, count their strobes, saturate.
+  a_counters_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      csr_seq_start_o |=> (eval_count_q == '0) && (reliable_count_q == '0));
+  a_eval_count_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !csr_seq_start_o |=> eval_count_q == $past(
+      chk_eval_count_next
+  ));
+  a_reliable_count_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !csr_seq_start_o |=> reliable_count_q == $past(
+      chk_reliable_count_next
+  ));
+
+  // Read data.
+  a_read_ctrl :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_csr_req_i.sel == CSR_CTRL |->
+      csr_host_rdata_o == (WORD_W'(csr_host_locked_o) << CTRL_LOCK_BIT));
+  a_read_id :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_csr_req_i.sel == CSR_ID |-> csr_host_rdata_o == ID_VALUE);
+  a_read_param0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_csr_req_i.sel == CSR_PARAM0 |-> csr_host_rdata_o == PARAM0_VALUE);
+  a_read_param1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_csr_req_i.sel == CSR_PARAM1 |-> csr_host_rdata_o == PARAM1_VALUE);
+  a_read_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_csr_req_i.sel == CSR_STATUS |-> csr_host_rdata_o == {
+      fifo_csr_level_i,
+      seq_csr_status_i.pc,
+      seq_csr_status_i.err_pc,
+      seq_csr_status_i.err_code,
+      2'b00,
+      csr_host_locked_o,
+      seq_csr_status_i.running
+  });
+  a_read_eval_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_csr_req_i.sel == CSR_EVAL_COUNT |-> csr_host_rdata_o == eval_count_q);
+  a_read_reliable_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_csr_req_i.sel == CSR_RELIABLE_COUNT |-> csr_host_rdata_o == reliable_count_q);
+  a_read_irq_enable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_csr_req_i.sel == CSR_IRQ_ENABLE |-> csr_host_rdata_o == WORD_W'(irq_enable_q));
+  a_read_fifo_thresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_csr_req_i.sel == CSR_FIFO_THRESH |-> csr_host_rdata_o == WORD_W'(fifo_thresh_q));
+  a_read_irq_status :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_csr_req_i.sel == CSR_IRQ_STATUS |-> csr_host_rdata_o == WORD_W'({
+      (fifo_thresh_q != '0) && (fifo_csr_level_i >= fifo_thresh_q), irq_error_q, irq_done_q
+  }));
+  a_read_challenge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (host_csr_req_i.sel == CSR_CHALLENGE) && (32'(host_csr_req_i.word) < CHAL_WORDS) |->
+      csr_host_rdata_o == chk_seed_word);
+  a_read_poly :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (host_csr_req_i.sel == CSR_POLY) && (32'(host_csr_req_i.word) < CHAL_WORDS) |->
+      csr_host_rdata_o == chk_poly_word);
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule

@@ -1,0 +1,261 @@
+// Control and status registers: run control and LOCK, status, interrupt
+// causes and enables, evaluation counters, and the CHALLENGE and POLY arrays
+// that feed the LFSR. Access legality is decided by the host interface.
+module puf_csr
+  import puf_pkg::*;
+#(
+    parameter int unsigned N_STAGES        = 64,
+    parameter int unsigned EVAL_CYCLES     = 4,
+    parameter int unsigned MAX_VOTES       = 7,
+    parameter int unsigned PROG_DEPTH      = 32,
+    parameter int unsigned RESP_FIFO_DEPTH = 8
+) (
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    // Host interface
+    // The read strobe is not used: no register has a read side effect, and
+    // the read data follows the select combinationally.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  puf_csr_req_t                   host_csr_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic            [  WORD_W-1:0] csr_host_rdata_o,
+    output logic                           csr_host_running_o,
+    output logic                           csr_host_locked_o,
+    // Sequencer
+    output logic                           csr_seq_start_o,
+    output logic                           csr_seq_abort_o,
+    input  puf_seq_status_t                seq_csr_status_i,
+    input  logic                           seq_csr_done_i,
+    input  logic                           seq_csr_error_i,
+    // LFSR
+    output logic            [N_STAGES-1:0] csr_lfsr_seed_o,
+    output logic            [N_STAGES-1:0] csr_lfsr_poly_o,
+    // Event strobes and FIFO level
+    input  logic                           eval_csr_result_i,
+    input  logic                           stage_csr_reliable_i,
+    input  logic            [ LEVEL_W-1:0] fifo_csr_level_i,
+    output logic                           irq_o
+);
+
+  localparam int unsigned CHAL_WORDS = (N_STAGES + WORD_W - 1) / WORD_W;
+  // The CHALLENGE and POLY windows are four words wide in the register map.
+  localparam int unsigned ARRAY_WORDS = 4;
+  localparam int unsigned ARRAY_W = ARRAY_WORDS * WORD_W;
+  localparam logic [WORD_W-1:0] COUNT_MAX = '1;
+  localparam logic [WORD_W-1:0] PARAM0_VALUE = {
+    6'b0, 10'(MAX_VOTES), 8'(EVAL_CYCLES), 8'(N_STAGES)
+  };
+  localparam logic [WORD_W-1:0] PARAM1_VALUE = {16'b0, 8'(RESP_FIFO_DEPTH), 8'(PROG_DEPTH)};
+
+  logic                csr_wr_ctrl;
+  logic                csr_wr_irq_status;
+  logic                csr_wr_irq_enable;
+  logic                csr_wr_fifo_thresh;
+  logic                csr_running;
+
+  logic                lock_d;
+  logic                lock_q;
+  logic                irq_done_d;
+  logic                irq_done_q;
+  logic                irq_error_d;
+  logic                irq_error_q;
+  logic                irq_fifo_live;
+  logic                irq_fifo_d;
+  logic [   IRQ_W-1:0] irq_status_d;
+  logic [   IRQ_W-1:0] irq_status_read;
+  logic [   IRQ_W-1:0] irq_enable_d;
+  logic [   IRQ_W-1:0] irq_enable_q;
+  logic [ LEVEL_W-1:0] fifo_thresh_d;
+  logic [ LEVEL_W-1:0] fifo_thresh_q;
+  logic                irq_d;
+  logic                irq_q;
+
+  logic                eval_count_en;
+  logic [  WORD_W-1:0] eval_count_d;
+  logic [  WORD_W-1:0] eval_count_q;
+  logic                reliable_count_en;
+  logic [  WORD_W-1:0] reliable_count_d;
+  logic [  WORD_W-1:0] reliable_count_q;
+
+  logic [N_STAGES-1:0] challenge_q;
+  logic [N_STAGES-1:0] poly_q;
+  logic [ ARRAY_W-1:0] challenge_window;
+  logic [ ARRAY_W-1:0] poly_window;
+
+  assign csr_running = seq_csr_status_i.running;
+
+  assign csr_wr_ctrl = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_CTRL);
+  assign csr_wr_irq_status = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_IRQ_STATUS);
+  assign csr_wr_irq_enable = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_IRQ_ENABLE);
+  assign csr_wr_fifo_thresh = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_FIFO_THRESH);
+
+  // Run control. The host interface refuses START while running; the gate
+  // here keeps the start strobe and the counter clear consistent regardless.
+  assign csr_seq_start_o = csr_wr_ctrl && host_csr_req_i.wdata[CTRL_START_BIT] && !csr_running;
+  assign csr_seq_abort_o = csr_wr_ctrl && host_csr_req_i.wdata[CTRL_ABORT_BIT] &&
+      !host_csr_req_i.wdata[CTRL_START_BIT] && csr_running;
+
+  // LOCK is sticky until reset.
+  assign lock_d = lock_q || (csr_wr_ctrl && host_csr_req_i.wdata[CTRL_LOCK_BIT]);
+
+  // Interrupt causes: a set in the same cycle as a write-1-to-clear wins.
+  assign irq_done_d = seq_csr_done_i ||
+      (irq_done_q && !(csr_wr_irq_status && host_csr_req_i.wdata[IRQ_DONE_BIT]));
+  assign irq_error_d = seq_csr_error_i ||
+      (irq_error_q && !(csr_wr_irq_status && host_csr_req_i.wdata[IRQ_ERROR_BIT]));
+  assign irq_enable_d = csr_wr_irq_enable ? host_csr_req_i.wdata[IRQ_W-1:0] : irq_enable_q;
+  assign fifo_thresh_d = csr_wr_fifo_thresh ? host_csr_req_i.wdata[LEVEL_W-1:0] : fifo_thresh_q;
+
+  // The FIFO cause is live (not stored). The level is only known for the
+  // current cycle, so the interrupt flop sees it with the next threshold.
+  assign irq_fifo_live = (fifo_thresh_q != '0) && (fifo_csr_level_i >= fifo_thresh_q);
+  assign irq_fifo_d = (fifo_thresh_d != '0) && (fifo_csr_level_i >= fifo_thresh_d);
+
+  always_comb begin
+    irq_status_read = '0;
+    irq_status_read[IRQ_DONE_BIT] = irq_done_q;
+    irq_status_read[IRQ_ERROR_BIT] = irq_error_q;
+    irq_status_read[IRQ_FIFO_BIT] = irq_fifo_live;
+    irq_status_d = '0;
+    irq_status_d[IRQ_DONE_BIT] = irq_done_d;
+    irq_status_d[IRQ_ERROR_BIT] = irq_error_d;
+    irq_status_d[IRQ_FIFO_BIT] = irq_fifo_d;
+  end
+
+  // Computed from next-state values so that irq_o rises with the cause.
+  assign irq_d = |(irq_status_d & irq_enable_d);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= 1'b0;
+      irq_done_q <= 1'b0;
+      irq_error_q <= 1'b0;
+      irq_q <= 1'b0;
+    end else begin
+      lock_q <= lock_d;
+      irq_done_q <= irq_done_d;
+      irq_error_q <= irq_error_d;
+      irq_q <= irq_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_enable_q <= '0;
+    end else if (csr_wr_irq_enable) begin
+      irq_enable_q <= irq_enable_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifo_thresh_q <= '0;
+    end else if (csr_wr_fifo_thresh) begin
+      fifo_thresh_q <= fifo_thresh_d;
+    end
+  end
+
+  // Saturating event counters, cleared at START (the clear wins).
+  assign eval_count_en = csr_seq_start_o || eval_csr_result_i;
+  assign eval_count_d = csr_seq_start_o ? '0 :
+      (eval_count_q == COUNT_MAX) ? eval_count_q : eval_count_q + 1'b1;
+  assign reliable_count_en = csr_seq_start_o || stage_csr_reliable_i;
+  assign reliable_count_d = csr_seq_start_o ? '0 :
+      (reliable_count_q == COUNT_MAX) ? reliable_count_q : reliable_count_q + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eval_count_q <= '0;
+    end else if (eval_count_en) begin
+      eval_count_q <= eval_count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reliable_count_q <= '0;
+    end else if (reliable_count_en) begin
+      reliable_count_q <= reliable_count_d;
+    end
+  end
+
+  // CHALLENGE[w] and POLY[w] hold bits 32w .. 32w+31; the last word may be
+  // partial, and its bits at or above N_STAGES do not exist.
+  for (genvar w = 0; w < CHAL_WORDS; w++) begin : gen_array_word
+    localparam int unsigned WORD_LSB = w * WORD_W;
+    localparam int unsigned WORD_BITS =
+        (N_STAGES - WORD_LSB < WORD_W) ? (N_STAGES - WORD_LSB) : WORD_W;
+
+    logic word_match;
+    logic challenge_wr_en;
+    logic poly_wr_en;
+
+    assign word_match = (host_csr_req_i.word == 2'(w));
+    assign challenge_wr_en = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_CHALLENGE) &&
+        word_match;
+    assign poly_wr_en = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_POLY) && word_match;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        challenge_q[WORD_LSB+:WORD_BITS] <= '0;
+      end else if (challenge_wr_en) begin
+        challenge_q[WORD_LSB+:WORD_BITS] <= host_csr_req_i.wdata[WORD_BITS-1:0];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        poly_q[WORD_LSB+:WORD_BITS] <= '0;
+      end else if (poly_wr_en) begin
+        poly_q[WORD_LSB+:WORD_BITS] <= host_csr_req_i.wdata[WORD_BITS-1:0];
+      end
+    end
+  end
+
+  assign csr_lfsr_seed_o = challenge_q;
+  assign csr_lfsr_poly_o = poly_q;
+
+  // Zero-extended to the full window so that missing bits read 0.
+  always_comb begin
+    challenge_window = '0;
+    challenge_window[N_STAGES-1:0] = challenge_q;
+    poly_window = '0;
+    poly_window[N_STAGES-1:0] = poly_q;
+  end
+
+  // Read data of the selected register (combinational; the host interface
+  // registers it).
+  always_comb begin
+    csr_host_rdata_o = '0;
+    unique case (host_csr_req_i.sel)
+      CSR_ID: csr_host_rdata_o = ID_VALUE;
+      CSR_PARAM0: csr_host_rdata_o = PARAM0_VALUE;
+      CSR_PARAM1: csr_host_rdata_o = PARAM1_VALUE;
+      CSR_CTRL: csr_host_rdata_o[CTRL_LOCK_BIT] = lock_q;
+      CSR_STATUS: begin
+        csr_host_rdata_o = {
+          fifo_csr_level_i,
+          seq_csr_status_i.pc,
+          seq_csr_status_i.err_pc,
+          seq_csr_status_i.err_code,
+          2'b00,
+          lock_q,
+          seq_csr_status_i.running
+        };
+      end
+      CSR_IRQ_STATUS: csr_host_rdata_o[IRQ_W-1:0] = irq_status_read;
+      CSR_IRQ_ENABLE: csr_host_rdata_o[IRQ_W-1:0] = irq_enable_q;
+      CSR_FIFO_THRESH: csr_host_rdata_o[LEVEL_W-1:0] = fifo_thresh_q;
+      CSR_EVAL_COUNT: csr_host_rdata_o = eval_count_q;
+      CSR_RELIABLE_COUNT: csr_host_rdata_o = reliable_count_q;
+      CSR_CHALLENGE: csr_host_rdata_o = challenge_window[host_csr_req_i.word*WORD_W+:WORD_W];
+      CSR_POLY: csr_host_rdata_o = poly_window[host_csr_req_i.word*WORD_W+:WORD_W];
+      default: csr_host_rdata_o = '0;
+    endcase
+  end
+
+  assign csr_host_running_o = csr_running;
+  assign csr_host_locked_o = lock_q;
+  assign irq_o = irq_q;
+
+endmodule
