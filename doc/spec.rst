@@ -124,12 +124,14 @@ flops; k is the first cycle in which ``done_s`` reads 1::
   return to zero): error MACRO_STUCK. Launch falls at edge L+2.
 * ``done_s`` still 0 in cycle L+EVAL_CYCLES+1: error MACRO_TIMEOUT. Launch
   falls at edge L+EVAL_CYCLES+2.
-* At edge L+k+1 launch falls and the capture register takes the synchronized
-  r1..r3 (``r_s``). The values sampled were taken by the first synchronizer flop
-  at edge L+k, a full period after done rose, so they are settled. This is the
-  only read of r1..r3. A metastable settle before done, or a change after
-  launch falls, reaches only synchronizer flops that are not sampled then: the
-  feedback path sees one registered, resolved 0 or 1 per evaluation.
+* At edge L+k+1 launch falls. In cycle L+k+1 the result is the synchronized
+  r1..r3 (``r_s``, the second synchronizer flops): they took at edge L+k+1 the
+  samples the first flops took at edge L+k, a full period after done was first
+  sampled high (edge L+k-1), so they are settled. This is the capture and the
+  only read of r1..r3; in every other cycle the result is forced to 0. A
+  metastable settle before done, or a change after launch falls, reaches only
+  synchronizer flops that are not read then: the feedback path sees one
+  registered, resolved 0 or 1 per evaluation.
 * The result is valid in cycle L+k+1 (one cycle). The decision is combinational
   in that cycle and registered at edge L+k+2 together with the next challenge.
 * Launch rises only after it has been low for at least two full cycles (return
@@ -288,6 +290,8 @@ The body thus runs K+1 times in all.
   current op, so STAGE1 followed by STAGE2 (or STAGE2 by STAGE2) costs no
   cycle: the next op's first launch follows the last decision by one cycle,
   as inside an op. Once a STAGE op is accepted the sequencer moves on.
+* An instruction's field checks (reserved bits, values) come before its state
+  checks (zero taps or state, SEQUENCE).
 * An instruction's error is raised only when the instruction executes: for a
   non-stage op when stage_ctrl is idle, for a stage op when stage_ctrl would
   accept it. Errors therefore occur in program order.
@@ -308,7 +312,7 @@ The body thus runs K+1 times in all.
 * ``seq_all_zeroize_o`` is a flop, high for the one cycle after the run ends
   (it fans out to every datapath flop). Units clear at the edge closing that
   cycle: stage_ctrl and eval_ctrl return to idle (launch falls), tlri clears its
-  counters, LFSR, mixer and capture register clear, resp_asm drops its partial
+  counters, LFSR and mixer clear, resp_asm drops its partial
   word and the FIFO's pending pointer returns to the committed one.
 * stage_ctrl and eval_ctrl stop by themselves on their own errors (eval_ctrl
   drops launch; stage_ctrl goes idle) without waiting for the zeroize strobe.
@@ -468,7 +472,9 @@ clear, EVAL_COUNT and RELIABLE_COUNT clear.
 =============
 
 ``irq_o`` is a flop: the OR of ``IRQ_STATUS & IRQ_ENABLE`` computed from the
-next-state values, so it rises in the same cycle as the status bit. DONE sets
+next-state values, so it rises in the same cycle as the DONE or ERROR status
+bit; the live FIFO cause reaches it one cycle after the level crosses the
+threshold. DONE sets
 when a run ends by HALT, ERROR when it ends by an error (ABORTED included).
 
 13. Reset and zeroization
@@ -480,7 +486,9 @@ and FIFO storage) keep their contents; the program must be reloaded after
 reset.
 
 Q, taps, the collector, fb, the captured r values, the vote counters and the
-challenge output are readable by no register. They are zeroized at HALT, at an
+challenge output are readable by no register. The captured r values exist only
+in the result's one valid cycle (the result is 0 otherwise); the synchronizer
+flops mirror the macro pins. They are zeroized at HALT, at an
 error, at abort and at reset. Only committed final responses leave the block.
 
 14. Performance targets
@@ -492,7 +500,7 @@ error, at abort and at reset. Only committed final responses leave the block.
   most 1,040 cycles from the START write's acceptance to irq_o (DONE enabled).
   129 x 8 = 1,032 cycles of evaluation leave 8 for everything else.
 * 400 MHz on ASAP7 at the slow corner: every macro-facing output and the host
-  read data from flops; the decision path (capture register -> vote counters ->
+  read data from flops; the decision path (synchronized r -> vote counters ->
   fb -> next challenge register) in one cycle.
 * Reliability: with the delay model tuned to a bare-arbiter reliability of
   95.81 % and delay 12, final responses reach 95 % reliability with under 35 %
@@ -621,7 +629,8 @@ single-cycle strobe is active for exactly one cycle.
 ``puf_eval_ctrl #(EVAL_CYCLES)``
   ``stage_eval_req_valid_i, eval_stage_req_ready_o`` (idle and return to zero
   done), ``eval_stage_result_valid_o`` (flop, cycle L+k+1),
-  ``eval_stage_result_o`` (``puf_eval_result_t``, the capture register),
+  ``eval_stage_result_o`` (``puf_eval_result_t``: the synchronized r1..r3
+  in the valid cycle, 0 otherwise),
   ``eval_stage_error_o`` (flop, one cycle), ``eval_stage_err_code_o``;
   ``seq_all_zeroize_i``; ``eval_puf_launch_o`` (flop); ``puf_eval_r1_i,
   puf_eval_r2_i, puf_eval_r3_i, puf_eval_done_i`` (asynchronous, each through
@@ -700,7 +709,8 @@ records every evaluation's challenge and delay (votes included), the committed
 words in order (the host is assumed to pop all of them), the final error code
 and PC, and the counters. ``pm_dpi_set_fault`` makes evaluation number
 ``eval_index`` (0-based) end with MACRO_TIMEOUT or MACRO_STUCK instead of a
-result. Challenge bit i is bit i of the 128-bit vector.
+result; that evaluation's challenge is recorded (it was launched) but it is not
+counted in EVAL_COUNT. Challenge bit i is bit i of the 128-bit vector.
 
 17.3 Benches
 ------------
