@@ -897,6 +897,7 @@ int main(void) {
   test_misc();
   printf("TOTAL %d tests, %d failed; %d checks, %d failed\n", g_tests,
          g_tests_failed, g_checks, g_failed_checks);
+  printf("%d passed, %d failed\n", g_tests - g_tests_failed, g_tests_failed);
   if (g_tests_failed == 0) {
     printf("SELF-TEST PASSED\n");
     return 0;
