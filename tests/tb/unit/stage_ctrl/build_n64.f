@@ -1,0 +1,13 @@
+--top-module tb_stage
+--timescale 1ns/1ps
+-GN_STAGES=64
+-GMAX_VOTES=7
+-GEVAL_CYCLES=4
+rtl/puf_pkg.sv
+rtl/puf_stage_ctrl.sv
+rtl/puf_lfsr.sv
+rtl/puf_mixer.sv
+rtl/puf_tlri.sv
+-f rtl/checkers/checkers.f
+tests/tb/unit/stage_ctrl/stage_wrap.sv
+tests/tb/unit/stage_ctrl/tb_stage.sv
