@@ -15,10 +15,17 @@ lint: lint-verilator lint-slang lint-format
 
 # Verilator -Wall over the synthesizable RTL; waivers stand in the source
 # beside the line they cover, each with its reason.
+# Default parameters, the largest and the smallest legal values.
+PARAM_SETS := "" \
+  "-GN_STAGES=128 -GEVAL_CYCLES=15 -GMAX_VOTES=1023 -GPROG_DEPTH=128 -GRESP_FIFO_DEPTH=128" \
+  "-GN_STAGES=36 -GEVAL_CYCLES=2 -GMAX_VOTES=1 -GPROG_DEPTH=4 -GRESP_FIFO_DEPTH=2"
+
 lint-verilator:
-	verilator --lint-only -Wall --top-module sojourn_puf -f $(RTL_F)
-	verilator --lint-only -Wall --top-module sojourn_puf -GN_STAGES=36 -f $(RTL_F)
-	verilator --lint-only -Wall --top-module sojourn_puf -f $(RTL_F) -f $(CHK_F)
+	@for params in $(PARAM_SETS); do \
+	  echo "verilator -Wall $$params"; \
+	  verilator --lint-only -Wall --top-module sojourn_puf $$params -f $(RTL_F) || exit 1; \
+	  verilator --lint-only -Wall --top-module sojourn_puf $$params -f $(RTL_F) -f $(CHK_F) || exit 1; \
+	done
 
 lint-slang:
 	slang -q --top sojourn_puf $(RTL_SRC)

@@ -442,7 +442,8 @@ offset        name            access  fields (reset value 0 unless noted)
                                       read-only: THRESH != 0 and FIFO_LEVEL >= THRESH)
 0x01C         IRQ_ENABLE      RW      [2:0]
 0x020         FIFO_THRESH     RW      [7:0]
-0x024         EVAL_COUNT      RO      completed evaluations since START (saturates)
+0x024         EVAL_COUNT      RO      completed evaluations since START (saturates; an
+                                      evaluation completing as an abort ends the run counts)
 0x028         RELIABLE_COUNT  RO      stage-1 decisions (not initialization) that were reliable,
                                       since START (saturates)
 0x02C         FIFO_DATA       RO      read pops the oldest committed word

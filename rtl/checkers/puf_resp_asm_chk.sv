@@ -69,10 +69,12 @@ module puf_resp_asm_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) asm_fifo_commit_o == chk_push_done)
   else $error("puf_resp_asm_chk: commit outside a completing PUSH");
 
+  // A waiting PUSH is dropped only when the run ends: the sequencer removes it
+  // in the cycle that ends the run, and the zeroize strobe follows.
   a_push_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       seq_asm_push_valid_i && !asm_seq_push_ready_o && !asm_seq_push_overflow_o &&
-      !seq_all_zeroize_i |=> seq_asm_push_valid_i || seq_all_zeroize_i)
+      !seq_all_zeroize_i ##1 !seq_asm_push_valid_i && !seq_all_zeroize_i |=> seq_all_zeroize_i)
   else $error("puf_resp_asm_chk: PUSH valid dropped before completing");
 
   a_no_bit_during_push :

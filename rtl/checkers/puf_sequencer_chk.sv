@@ -185,8 +185,13 @@ module puf_sequencer_chk
                    !running_q && csr_seq_start_i |=> !seq_puf_delay_sel_o &&
                    (seq_tlri_cfg_o.mode == VOTE_OFF) && !seq_tlri_cfg_o.early_exit &&
                    (seq_tlri_cfg_o.count == VOTE_CNT_W'(1)));
-  a_vote_count_legal :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   seq_tlri_cfg_o.count[0] && (32'(seq_tlri_cfg_o.count) <= MAX_VOTES));
+  a_vote_count_odd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_tlri_cfg_o.count[0]);
+  // At MAX_VOTES 1023 every 10-bit count is in range; the bound check would be
+  // constant there.
+  if (MAX_VOTES < 1023) begin : gen_vote_bound
+    a_vote_count_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(seq_tlri_cfg_o.count) <= MAX_VOTES);
+  end
 
 endmodule
