@@ -7,11 +7,11 @@ CHK_SRC := $(shell cat $(CHK_F) 2>/dev/null)
 SV_ALL := $(RTL_SRC) $(CHK_SRC) $(shell find tests/tb -name '*.sv' | sort)
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format test elab model-test clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-doc test elab model-test reliability clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-doc
 
 # Verilator -Wall over the synthesizable RTL; waivers stand in the source
 # beside the line they cover, each with its reason.
@@ -34,6 +34,11 @@ lint-slang:
 lint-format:
 	verible-verilog-format --verify --inplace $(SV_ALL)
 
+# The specification must build as reStructuredText without a warning.
+lint-doc:
+	mkdir -p build
+	python3 -m docutils --halt=warning doc/spec.rst build/spec.html
+
 # C model self-test and measurements, galois check of the test polynomials,
 # NumPy cross-check of the C model; then every bench (unit and top level).
 # Each step runs even when an earlier one failed; the target fails if any did.
@@ -49,6 +54,10 @@ model-test:
 	$(MAKE) -C tests/model test
 	python3 tests/model/py/check_polys.py
 	python3 tests/model/py/cross_check.py
+
+# The model's reliability measurement on the larger sample (minutes).
+reliability:
+	$(MAKE) -C tests/model reliability-large
 
 elab:
 	yosys -q -l build/elab.log -c flow/elab.tcl

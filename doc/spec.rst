@@ -202,18 +202,18 @@ M = (V+1)/2. Counters per bit: ``evals``, ``flags`` (screen-reliable
 evaluations), ``ones`` (evaluations with r1 = 1). ``nonflags = evals -
 flags``, ``zeros = evals - ones``.
 
-=============  ===================================  ====================================  ==========================
-mode           evaluations per bit                  stage-1 (and init) decision           stage-2 bit
-=============  ===================================  ====================================  ==========================
-OFF (0)        1                                    reliable = flag, value = r1           r1
-UNRELIABLE (1) 1; if that one is not flagged,       first flagged: reliable, value r1;    first flagged: r1;
-               continue to V in all                 else reliable = flags >= M,           else ones >= M
-                                                    value = ones >= M
-ALL (2)        V (the paper's TLRI)                 reliable = flags >= M,                ones >= M
-                                                    value = ones >= M
-PURE (3)       V (pure-voting baseline, screen      reliable = 1, value = ones >= M       ones >= M
-               bypassed: the paper's delay 0)
-=============  ===================================  ====================================  ==========================
+===============  ===================================  ====================================  ==========================
+mode             evaluations per bit                  stage-1 (and init) decision           stage-2 bit
+===============  ===================================  ====================================  ==========================
+OFF (0)          1                                    reliable = flag, value = r1           r1
+UNRELIABLE (1)   1; if that one is not flagged,       first flagged: reliable, value r1;    first flagged: r1;
+                 continue to V in all                 else reliable = flags >= M,           else ones >= M
+                                                      value = ones >= M
+ALL (2)          V (the paper's TLRI)                 reliable = flags >= M,                ones >= M
+                                                      value = ones >= M
+PURE (3)         V (pure-voting baseline, screen      reliable = 1, value = ones >= M       ones >= M
+                 bypassed: the paper's delay 0)
+===============  ===================================  ====================================  ==========================
 
 Counts include the first evaluation. Early exit (VOTE option E) stops a bit
 as soon as the result can no longer change:

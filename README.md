@@ -40,10 +40,67 @@ It installs the Python packages it needs (numpy, galois 0.4.12), then runs:
 Tools used where the machine image puts them: Verilator 5.052, slang, Verible,
 Yosys with read_slang, gcc, python3.
 
-## Status
+## What works
 
-Work in progress: see the known issues below.
+Everything below was run by `bash .ci/run` (`make lint`, `make test`,
+`make elab`) unless a line names another target.
+
+- The whole block in RTL (`rtl/sojourn_puf.f`): Wishbone host interface,
+  CSRs, program memory, sequencer with all nine ops, stage controller, Galois
+  LFSR, mixer, evaluation controller with the four two-flop synchronizers,
+  two-level reliability unit (OFF, UNRELIABLE, ALL, PURE, early exit), word
+  assembler and response FIFO with pending and committed pointers.
+- Bound checkers for every unit and the top (`rtl/checkers/`), compiled into
+  every bench.
+- C reference model (`tests/model/`): the paper's 4-bit example of Section 4.1
+  reproduced value for value, every vote mode and error case; NumPy rewrite
+  agreeing with it on 400 cases (N_STAGES 32, 36, 64, 128, every mode, random
+  programs with errors and macro faults); galois confirms the four test
+  polynomials are primitive.
+- Unit benches (eval_ctrl, host, sequencer, stage_ctrl, lfsr_mixer, tlri,
+  resp: 93 runs) and the top-level bench (65 runs at N_STAGES 64, 32, 128 and
+  36): main path in every vote mode, random programs, bad input, macro
+  timeout and stuck done, abort, reset mid-run and during stage 2, every
+  stage-1 bit unreliable, r1..r3 toggling at the synchronizer edge. Every
+  applied challenge, popped word, error code and counter is checked against
+  the C model under the same noise stream.
+
+## Measured figures
+
+| figure | measured | target | make target |
+| --- | --- | --- | --- |
+| largest cycles per evaluation, slowest legal macro timing (top bench, N_STAGES 32, 36, 64, 128) | 8 | EVAL_CYCLES+4 = 8 | `make test` (top/measure and the slowest runs) |
+| largest cycles per evaluation, unit bench at EVAL_CYCLES 2, 4, 8 | 6, 8, 12 | 6, 8, 12 | `make test` (eval_ctrl/perf) |
+| START acceptance to DONE interrupt, 64-bit response without voting | 1,039 | 1,040 | `make test` (top/measure) |
+| bare-arbiter reliability of the tuned delay model (sigma_noise 0.7506) | 95.811 % | 95.81 % | `make test` (model measure) |
+| GSAC: mean response flip probability, flip counts 2..64, 100 challenges each | 0.4898, worst 0.457 at 64 bits | within 0.05 of 0.5 | `make test` (model measure) |
+| evaluations of ALL (TLRI) over PURE at 95 % final reliability, delay 12, early exit / without | 0.46 / 0.52 (384 response pairs) | under 0.35 | `make test` (model measure) |
+| the same on 3,072 response pairs | 0.254 / 0.324 | under 0.35 | `make reliability` |
+
+The ratio target is missed on the small sample that `make test` uses (its
+standard error is about 0.8 % at the 95 % threshold, so the smallest vote
+count found moves widely) and met on the larger sample of `make reliability`
+(standard error about 0.3 %), which takes several minutes and is not in CI.
 
 ## Known issues
 
-(none listed yet)
+- Reliability target (ALL under 35 % of PURE's evaluations) missed at the
+  `make test` sample size, met by `make reliability`; see above.
+- UNRELIABLE mode (vote only when the screen flags the first evaluation
+  unreliable) does not reach 95 % final-response reliability at any V up to
+  1023 in the model (about 0.80 at V = 1023): one flagged evaluation decides
+  a bit as reliable, so for a stage-1 bit whose delay difference is near D the
+  reliable or unreliable decision itself varies from run to run, and with it
+  the feedback and the collector.
+- Not built yet: the coverage, formal (SymbiYosys) and mutant CI targets, and
+  `make pnr` (OpenROAD on ASAP7; `flow/` holds the SDC and settings, never
+  run). 400 MHz is therefore not shown.
+- Timing risk, not measured: CTRL.ABORT reaches the sequencer combinationally
+  from the Wishbone inputs in its acceptance cycle (specification section
+  7.3) and gates the stage-op and PUSH handshakes, so a path runs from
+  `wb_dat_i` into datapath flop enables.
+- Verilator 5.052 mis-evaluated a per-bit generate form of the Galois shift in
+  the LFSR checker at N_STAGES 36 (the RTL's own value was right); the checker
+  now states the shift as a vector expression.
+- EVAL_COUNT counts an evaluation that completes in the cycle an abort ends the
+  run (specification section 11.2), though the datapath drops its result.
