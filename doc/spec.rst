@@ -406,6 +406,12 @@ struct                     fields
 ``puf_csr_req_t``          wr, rd, sel (``puf_csr_sel_e``), word[1:0], wdata
 ``puf_prog_req_t``         wr, rd, addr[7:0], wdata
 ``puf_seq_status_t``       running, err_code, err_pc[7:0], pc[7:0]
+``puf_instr_t``            opcode, fields[27:0]
+``puf_dsel_fields_t``      reserved[27:8], delay[7:0]
+``puf_vote_fields_t``      reserved, count[25:16], reserved, early exit, mode[2:0]
+``puf_stage2_fields_t``    reserved[27:12], count[11:0]
+``puf_loop_fields_t``      reserved[27:20], count[19:8], target[7:0]
+``puf_status_reg_t``       the STATUS register of section 11.2
 =========================  ====================================================
 
 11. Host interface and register map

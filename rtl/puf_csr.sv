@@ -47,40 +47,46 @@ module puf_csr
   };
   localparam logic [WORD_W-1:0] PARAM1_VALUE = {16'b0, 8'(RESP_FIFO_DEPTH), 8'(PROG_DEPTH)};
 
-  logic                csr_wr_ctrl;
-  logic                csr_wr_irq_status;
-  logic                csr_wr_irq_enable;
-  logic                csr_wr_fifo_thresh;
-  logic                csr_running;
+  logic                           csr_wr_ctrl;
+  logic                           csr_wr_irq_status;
+  logic                           csr_wr_irq_enable;
+  logic                           csr_wr_fifo_thresh;
+  logic                           csr_running;
 
-  logic                lock_d;
-  logic                lock_q;
-  logic                irq_done_d;
-  logic                irq_done_q;
-  logic                irq_error_d;
-  logic                irq_error_q;
-  logic                irq_fifo_live;
-  logic                irq_fifo_d;
-  logic [   IRQ_W-1:0] irq_status_d;
-  logic [   IRQ_W-1:0] irq_status_read;
-  logic [   IRQ_W-1:0] irq_enable_d;
-  logic [   IRQ_W-1:0] irq_enable_q;
-  logic [ LEVEL_W-1:0] fifo_thresh_d;
-  logic [ LEVEL_W-1:0] fifo_thresh_q;
-  logic                irq_d;
-  logic                irq_q;
+  logic                           csr_lock_en;
+  logic                           csr_lock_d;
+  logic                           csr_lock_q;
+  logic                           csr_irq_done_clear;
+  logic                           csr_irq_done_en;
+  logic                           csr_irq_done_d;
+  logic                           csr_irq_done_q;
+  logic                           csr_irq_error_clear;
+  logic                           csr_irq_error_en;
+  logic                           csr_irq_error_d;
+  logic                           csr_irq_error_q;
+  logic                           csr_irq_fifo_live;
+  logic                           csr_irq_fifo_d;
+  logic            [   IRQ_W-1:0] csr_irq_status_d;
+  logic            [   IRQ_W-1:0] csr_irq_status_read;
+  logic            [   IRQ_W-1:0] csr_irq_enable_d;
+  logic            [   IRQ_W-1:0] csr_irq_enable_q;
+  logic            [ LEVEL_W-1:0] csr_fifo_thresh_d;
+  logic            [ LEVEL_W-1:0] csr_fifo_thresh_q;
+  logic                           csr_irq_d;
+  logic                           csr_irq_q;
 
-  logic                eval_count_en;
-  logic [  WORD_W-1:0] eval_count_d;
-  logic [  WORD_W-1:0] eval_count_q;
-  logic                reliable_count_en;
-  logic [  WORD_W-1:0] reliable_count_d;
-  logic [  WORD_W-1:0] reliable_count_q;
+  logic                           csr_eval_count_en;
+  logic            [  WORD_W-1:0] csr_eval_count_d;
+  logic            [  WORD_W-1:0] csr_eval_count_q;
+  logic                           csr_reliable_count_en;
+  logic            [  WORD_W-1:0] csr_reliable_count_d;
+  logic            [  WORD_W-1:0] csr_reliable_count_q;
 
-  logic [N_STAGES-1:0] challenge_q;
-  logic [N_STAGES-1:0] poly_q;
-  logic [ ARRAY_W-1:0] challenge_window;
-  logic [ ARRAY_W-1:0] poly_window;
+  logic            [N_STAGES-1:0] csr_challenge_q;
+  logic            [N_STAGES-1:0] csr_poly_q;
+  logic            [ ARRAY_W-1:0] csr_challenge_window;
+  logic            [ ARRAY_W-1:0] csr_poly_window;
+  puf_status_reg_t                csr_status;
 
   assign csr_running = seq_csr_status_i.running;
 
@@ -95,87 +101,110 @@ module puf_csr
   assign csr_seq_abort_o = csr_wr_ctrl && host_csr_req_i.wdata[CTRL_ABORT_BIT] &&
       !host_csr_req_i.wdata[CTRL_START_BIT] && csr_running;
 
-  // LOCK is sticky until reset.
-  assign lock_d = lock_q || (csr_wr_ctrl && host_csr_req_i.wdata[CTRL_LOCK_BIT]);
+  // LOCK is sticky until reset: nothing but reset ever clears it.
+  assign csr_lock_en = csr_wr_ctrl && host_csr_req_i.wdata[CTRL_LOCK_BIT];
+  assign csr_lock_d = 1'b1;
 
-  // Interrupt causes: a set in the same cycle as a write-1-to-clear wins.
-  assign irq_done_d = seq_csr_done_i ||
-      (irq_done_q && !(csr_wr_irq_status && host_csr_req_i.wdata[IRQ_DONE_BIT]));
-  assign irq_error_d = seq_csr_error_i ||
-      (irq_error_q && !(csr_wr_irq_status && host_csr_req_i.wdata[IRQ_ERROR_BIT]));
-  assign irq_enable_d = csr_wr_irq_enable ? host_csr_req_i.wdata[IRQ_W-1:0] : irq_enable_q;
-  assign fifo_thresh_d = csr_wr_fifo_thresh ? host_csr_req_i.wdata[LEVEL_W-1:0] : fifo_thresh_q;
+  // Interrupt causes: a set in the same cycle as a write-1-to-clear wins, so
+  // a run end is never lost to a clear of the previous one.
+  assign csr_irq_done_clear = csr_wr_irq_status && host_csr_req_i.wdata[IRQ_DONE_BIT];
+  assign csr_irq_done_en = seq_csr_done_i || csr_irq_done_clear;
+  assign csr_irq_done_d = seq_csr_done_i || (csr_irq_done_q && !csr_irq_done_clear);
+  assign csr_irq_error_clear = csr_wr_irq_status && host_csr_req_i.wdata[IRQ_ERROR_BIT];
+  assign csr_irq_error_en = seq_csr_error_i || csr_irq_error_clear;
+  assign csr_irq_error_d = seq_csr_error_i || (csr_irq_error_q && !csr_irq_error_clear);
+  assign csr_irq_enable_d = csr_wr_irq_enable ? host_csr_req_i.wdata[IRQ_W-1:0] : csr_irq_enable_q;
+  assign csr_fifo_thresh_d = csr_wr_fifo_thresh ? host_csr_req_i.wdata[LEVEL_W-1:0] :
+      csr_fifo_thresh_q;
 
   // The FIFO cause is live (not stored). The level is only known for the
   // current cycle, so the interrupt flop sees it with the next threshold.
-  assign irq_fifo_live = (fifo_thresh_q != '0) && (fifo_csr_level_i >= fifo_thresh_q);
-  assign irq_fifo_d = (fifo_thresh_d != '0) && (fifo_csr_level_i >= fifo_thresh_d);
+  assign csr_irq_fifo_live = (csr_fifo_thresh_q != '0) && (fifo_csr_level_i >= csr_fifo_thresh_q);
+  assign csr_irq_fifo_d = (csr_fifo_thresh_d != '0) && (fifo_csr_level_i >= csr_fifo_thresh_d);
 
   always_comb begin
-    irq_status_read = '0;
-    irq_status_read[IRQ_DONE_BIT] = irq_done_q;
-    irq_status_read[IRQ_ERROR_BIT] = irq_error_q;
-    irq_status_read[IRQ_FIFO_BIT] = irq_fifo_live;
-    irq_status_d = '0;
-    irq_status_d[IRQ_DONE_BIT] = irq_done_d;
-    irq_status_d[IRQ_ERROR_BIT] = irq_error_d;
-    irq_status_d[IRQ_FIFO_BIT] = irq_fifo_d;
+    csr_irq_status_read = '0;
+    csr_irq_status_read[IRQ_DONE_BIT] = csr_irq_done_q;
+    csr_irq_status_read[IRQ_ERROR_BIT] = csr_irq_error_q;
+    csr_irq_status_read[IRQ_FIFO_BIT] = csr_irq_fifo_live;
+    csr_irq_status_d = '0;
+    csr_irq_status_d[IRQ_DONE_BIT] = csr_irq_done_d;
+    csr_irq_status_d[IRQ_ERROR_BIT] = csr_irq_error_d;
+    csr_irq_status_d[IRQ_FIFO_BIT] = csr_irq_fifo_d;
   end
 
   // Computed from next-state values so that irq_o rises with the cause.
-  assign irq_d = |(irq_status_d & irq_enable_d);
+  assign csr_irq_d = |(csr_irq_status_d & csr_irq_enable_d);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lock_q <= 1'b0;
-      irq_done_q <= 1'b0;
-      irq_error_q <= 1'b0;
-      irq_q <= 1'b0;
+      csr_lock_q <= 1'b0;
+    end else if (csr_lock_en) begin
+      csr_lock_q <= csr_lock_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_irq_done_q <= 1'b0;
+    end else if (csr_irq_done_en) begin
+      csr_irq_done_q <= csr_irq_done_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_irq_error_q <= 1'b0;
+    end else if (csr_irq_error_en) begin
+      csr_irq_error_q <= csr_irq_error_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_irq_q <= 1'b0;
     end else begin
-      lock_q <= lock_d;
-      irq_done_q <= irq_done_d;
-      irq_error_q <= irq_error_d;
-      irq_q <= irq_d;
+      csr_irq_q <= csr_irq_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_enable_q <= '0;
+      csr_irq_enable_q <= '0;
     end else if (csr_wr_irq_enable) begin
-      irq_enable_q <= irq_enable_d;
+      csr_irq_enable_q <= csr_irq_enable_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fifo_thresh_q <= '0;
+      csr_fifo_thresh_q <= '0;
     end else if (csr_wr_fifo_thresh) begin
-      fifo_thresh_q <= fifo_thresh_d;
+      csr_fifo_thresh_q <= csr_fifo_thresh_d;
     end
   end
 
   // Saturating event counters, cleared at START (the clear wins).
-  assign eval_count_en = csr_seq_start_o || eval_csr_result_i;
-  assign eval_count_d = csr_seq_start_o ? '0 :
-      (eval_count_q == COUNT_MAX) ? eval_count_q : eval_count_q + 1'b1;
-  assign reliable_count_en = csr_seq_start_o || stage_csr_reliable_i;
-  assign reliable_count_d = csr_seq_start_o ? '0 :
-      (reliable_count_q == COUNT_MAX) ? reliable_count_q : reliable_count_q + 1'b1;
+  assign csr_eval_count_en = csr_seq_start_o || eval_csr_result_i;
+  assign csr_eval_count_d = csr_seq_start_o ? '0 :
+      (csr_eval_count_q == COUNT_MAX) ? csr_eval_count_q : csr_eval_count_q + 1'b1;
+  assign csr_reliable_count_en = csr_seq_start_o || stage_csr_reliable_i;
+  assign csr_reliable_count_d = csr_seq_start_o ? '0 :
+      (csr_reliable_count_q == COUNT_MAX) ? csr_reliable_count_q : csr_reliable_count_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eval_count_q <= '0;
-    end else if (eval_count_en) begin
-      eval_count_q <= eval_count_d;
+      csr_eval_count_q <= '0;
+    end else if (csr_eval_count_en) begin
+      csr_eval_count_q <= csr_eval_count_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reliable_count_q <= '0;
-    end else if (reliable_count_en) begin
-      reliable_count_q <= reliable_count_d;
+      csr_reliable_count_q <= '0;
+    end else if (csr_reliable_count_en) begin
+      csr_reliable_count_q <= csr_reliable_count_d;
     end
   end
 
@@ -186,76 +215,76 @@ module puf_csr
     localparam int unsigned WORD_BITS =
         (N_STAGES - WORD_LSB < WORD_W) ? (N_STAGES - WORD_LSB) : WORD_W;
 
-    logic word_match;
-    logic challenge_wr_en;
-    logic poly_wr_en;
+    logic csr_word_match;
+    logic csr_challenge_wr_en;
+    logic csr_poly_wr_en;
 
-    assign word_match = (host_csr_req_i.word == 2'(w));
-    assign challenge_wr_en = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_CHALLENGE) &&
-        word_match;
-    assign poly_wr_en = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_POLY) && word_match;
+    assign csr_word_match = (host_csr_req_i.word == 2'(w));
+    assign csr_challenge_wr_en = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_CHALLENGE) &&
+        csr_word_match;
+    assign csr_poly_wr_en = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_POLY) && csr_word_match;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        challenge_q[WORD_LSB+:WORD_BITS] <= '0;
-      end else if (challenge_wr_en) begin
-        challenge_q[WORD_LSB+:WORD_BITS] <= host_csr_req_i.wdata[WORD_BITS-1:0];
+        csr_challenge_q[WORD_LSB+:WORD_BITS] <= '0;
+      end else if (csr_challenge_wr_en) begin
+        csr_challenge_q[WORD_LSB+:WORD_BITS] <= host_csr_req_i.wdata[WORD_BITS-1:0];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        poly_q[WORD_LSB+:WORD_BITS] <= '0;
-      end else if (poly_wr_en) begin
-        poly_q[WORD_LSB+:WORD_BITS] <= host_csr_req_i.wdata[WORD_BITS-1:0];
+        csr_poly_q[WORD_LSB+:WORD_BITS] <= '0;
+      end else if (csr_poly_wr_en) begin
+        csr_poly_q[WORD_LSB+:WORD_BITS] <= host_csr_req_i.wdata[WORD_BITS-1:0];
       end
     end
   end
 
-  assign csr_lfsr_seed_o = challenge_q;
-  assign csr_lfsr_poly_o = poly_q;
+  assign csr_lfsr_seed_o = csr_challenge_q;
+  assign csr_lfsr_poly_o = csr_poly_q;
 
   // Zero-extended to the full window so that missing bits read 0.
   always_comb begin
-    challenge_window = '0;
-    challenge_window[N_STAGES-1:0] = challenge_q;
-    poly_window = '0;
-    poly_window[N_STAGES-1:0] = poly_q;
+    csr_challenge_window = '0;
+    csr_challenge_window[N_STAGES-1:0] = csr_challenge_q;
+    csr_poly_window = '0;
+    csr_poly_window[N_STAGES-1:0] = csr_poly_q;
   end
 
-  // Read data of the selected register (combinational; the host interface
-  // registers it).
+  assign csr_status = '{
+          fifo_level: fifo_csr_level_i,
+          pc: seq_csr_status_i.pc,
+          err_pc: seq_csr_status_i.err_pc,
+          err_code: seq_csr_status_i.err_code,
+          reserved: '0,
+          locked: csr_lock_q,
+          running: seq_csr_status_i.running
+      };
+
+  // Combinational: the host interface registers the read data, so a second
+  // register here would cost a cycle of read latency.
   always_comb begin
     csr_host_rdata_o = '0;
     unique case (host_csr_req_i.sel)
       CSR_ID: csr_host_rdata_o = ID_VALUE;
       CSR_PARAM0: csr_host_rdata_o = PARAM0_VALUE;
       CSR_PARAM1: csr_host_rdata_o = PARAM1_VALUE;
-      CSR_CTRL: csr_host_rdata_o[CTRL_LOCK_BIT] = lock_q;
-      CSR_STATUS: begin
-        csr_host_rdata_o = {
-          fifo_csr_level_i,
-          seq_csr_status_i.pc,
-          seq_csr_status_i.err_pc,
-          seq_csr_status_i.err_code,
-          2'b00,
-          lock_q,
-          seq_csr_status_i.running
-        };
-      end
-      CSR_IRQ_STATUS: csr_host_rdata_o[IRQ_W-1:0] = irq_status_read;
-      CSR_IRQ_ENABLE: csr_host_rdata_o[IRQ_W-1:0] = irq_enable_q;
-      CSR_FIFO_THRESH: csr_host_rdata_o[LEVEL_W-1:0] = fifo_thresh_q;
-      CSR_EVAL_COUNT: csr_host_rdata_o = eval_count_q;
-      CSR_RELIABLE_COUNT: csr_host_rdata_o = reliable_count_q;
-      CSR_CHALLENGE: csr_host_rdata_o = challenge_window[host_csr_req_i.word*WORD_W+:WORD_W];
-      CSR_POLY: csr_host_rdata_o = poly_window[host_csr_req_i.word*WORD_W+:WORD_W];
+      CSR_CTRL: csr_host_rdata_o[CTRL_LOCK_BIT] = csr_lock_q;
+      CSR_STATUS: csr_host_rdata_o = csr_status;
+      CSR_IRQ_STATUS: csr_host_rdata_o[IRQ_W-1:0] = csr_irq_status_read;
+      CSR_IRQ_ENABLE: csr_host_rdata_o[IRQ_W-1:0] = csr_irq_enable_q;
+      CSR_FIFO_THRESH: csr_host_rdata_o[LEVEL_W-1:0] = csr_fifo_thresh_q;
+      CSR_EVAL_COUNT: csr_host_rdata_o = csr_eval_count_q;
+      CSR_RELIABLE_COUNT: csr_host_rdata_o = csr_reliable_count_q;
+      CSR_CHALLENGE: csr_host_rdata_o = csr_challenge_window[host_csr_req_i.word*WORD_W+:WORD_W];
+      CSR_POLY: csr_host_rdata_o = csr_poly_window[host_csr_req_i.word*WORD_W+:WORD_W];
       default: csr_host_rdata_o = '0;
     endcase
   end
 
   assign csr_host_running_o = csr_running;
-  assign csr_host_locked_o = lock_q;
-  assign irq_o = irq_q;
+  assign csr_host_locked_o = csr_lock_q;
+  assign irq_o = csr_irq_q;
 
 endmodule

@@ -43,49 +43,56 @@ module puf_host_if
   localparam logic [PROG_IDX_W:0] PROG_LIMIT = (PROG_IDX_W + 1)'(PROG_DEPTH);
   localparam logic [2:0] CHAL_LIMIT = 3'(CHAL_WORDS);
   localparam logic [3:0] SEL_FULL_WORD = 4'hF;
+  // Byte address fields of the register map (specification section 11.2).
+  // The two byte-lane bits are dropped: every access is a full word.
+  localparam int unsigned ADDR_MSB = $bits(wb_adr_i) - 1;
+  localparam int unsigned ADDR_WORD_LSB = 2;
+  localparam logic [ADDR_WORD_LSB-1:0] ADDR_BYTE_ZERO = '0;
+  localparam int unsigned ADDR_PROG_LSB = 10;
+  localparam int unsigned ADDR_PROG_IDX_MSB = ADDR_WORD_LSB + PROG_IDX_W - 1;
+  localparam int unsigned ADDR_ARRAY_WORD_MSB = ADDR_WORD_LSB + 1;
+  localparam logic [ADDR_MSB:0] ADDR_ARRAY_WORD1 = 12'h004;
+  localparam logic [ADDR_MSB:0] ADDR_ARRAY_WORD2 = 12'h008;
+  localparam logic [ADDR_MSB:0] ADDR_ARRAY_WORD3 = 12'h00C;
 
-  // Address fields: byte address, bits [1:0] ignored.
-  logic         [          11:2] host_word_addr;
-  logic                          host_is_prog;
-  logic         [PROG_IDX_W-1:0] host_prog_index;
-  logic                          host_prog_legal;
-  logic         [           1:0] host_array_word;
-  logic                          host_array_legal;
+  logic         [ADDR_MSB:ADDR_WORD_LSB] host_word_addr;
+  logic                                  host_is_prog;
+  logic         [        PROG_IDX_W-1:0] host_prog_index;
+  logic                                  host_prog_legal;
+  logic         [                   1:0] host_array_word;
+  logic                                  host_array_legal;
 
-  // Decode results.
-  logic                          host_is_csr;
-  logic                          host_is_fifo;
-  puf_csr_sel_e                  host_csr_sel;
-  logic                          host_csr_ro;
-  logic                          host_csr_protected;
-  logic                          host_mapped;
+  logic                                  host_is_csr;
+  logic                                  host_is_fifo;
+  puf_csr_sel_e                          host_csr_sel;
+  logic                                  host_csr_ro;
+  logic                                  host_csr_protected;
+  logic                                  host_mapped;
 
-  // Request handling.
-  logic                          host_req;
-  logic                          host_accept;
-  logic                          host_err;
-  logic                          host_rd_idle_prog;
-  logic         [    WORD_W-1:0] host_rdata;
+  logic                                  host_req;
+  logic                                  host_accept;
+  logic                                  host_err;
+  logic                                  host_rd_idle_prog;
+  logic         [            WORD_W-1:0] host_rdata;
 
-  // Registered response.
-  logic                          host_ack_q;
-  logic                          host_err_q;
-  logic         [    WORD_W-1:0] host_dat_d;
-  logic         [    WORD_W-1:0] host_dat_q;
-  logic                          host_prog_pending_d;
-  logic                          host_prog_pending_q;
-  logic         [PROG_IDX_W-1:0] host_prog_pending_addr_q;
+  logic                                  host_ack_q;
+  logic                                  host_err_q;
+  logic         [            WORD_W-1:0] host_dat_d;
+  logic         [            WORD_W-1:0] host_dat_q;
+  logic                                  host_prog_pending_d;
+  logic                                  host_prog_pending_q;
+  logic         [        PROG_IDX_W-1:0] host_prog_pending_addr_q;
 
-  assign host_word_addr = wb_adr_i[11:2];
+  assign host_word_addr = wb_adr_i[ADDR_MSB:ADDR_WORD_LSB];
 
   // PROG occupies 0x400 .. 0x7FC; indices at or above PROG_DEPTH are holes.
-  assign host_is_prog = (wb_adr_i[11:10] == ADDR_PROG[11:10]);
-  assign host_prog_index = wb_adr_i[9:2];
+  assign host_is_prog = (wb_adr_i[ADDR_MSB:ADDR_PROG_LSB] == ADDR_PROG[ADDR_MSB:ADDR_PROG_LSB]);
+  assign host_prog_index = wb_adr_i[ADDR_PROG_IDX_MSB:ADDR_WORD_LSB];
   assign host_prog_legal = host_is_prog && ({1'b0, host_prog_index} < PROG_LIMIT);
 
   // CHALLENGE and POLY are four-word windows; words at or above CHAL_WORDS
   // are holes.
-  assign host_array_word = wb_adr_i[3:2];
+  assign host_array_word = wb_adr_i[ADDR_ARRAY_WORD_MSB:ADDR_WORD_LSB];
   assign host_array_legal = ({1'b0, host_array_word} < CHAL_LIMIT);
 
   always_comb begin
@@ -95,7 +102,7 @@ module puf_host_if
     host_csr_ro = 1'b0;
     host_csr_protected = 1'b0;
     unique case ({
-      host_word_addr, 2'b00
+      host_word_addr, ADDR_BYTE_ZERO
     })
       ADDR_ID: begin
         host_csr_sel = CSR_ID;
@@ -130,14 +137,17 @@ module puf_host_if
         host_is_fifo = 1'b1;
       end
       ADDR_CHALLENGE,
-      ADDR_CHALLENGE + 12'h004,
-      ADDR_CHALLENGE + 12'h008,
-      ADDR_CHALLENGE + 12'h00C: begin
+      ADDR_CHALLENGE + ADDR_ARRAY_WORD1,
+      ADDR_CHALLENGE + ADDR_ARRAY_WORD2,
+      ADDR_CHALLENGE + ADDR_ARRAY_WORD3: begin
         host_is_csr = host_array_legal;
         host_csr_sel = CSR_CHALLENGE;
         host_csr_protected = 1'b1;
       end
-      ADDR_POLY, ADDR_POLY + 12'h004, ADDR_POLY + 12'h008, ADDR_POLY + 12'h00C: begin
+      ADDR_POLY,
+      ADDR_POLY + ADDR_ARRAY_WORD1,
+      ADDR_POLY + ADDR_ARRAY_WORD2,
+      ADDR_POLY + ADDR_ARRAY_WORD3: begin
         host_is_csr = host_array_legal;
         host_csr_sel = CSR_POLY;
         host_csr_protected = 1'b1;
@@ -158,7 +168,8 @@ module puf_host_if
   assign host_accept = host_req && !wb_stall_o;
   assign host_prog_pending_d = wb_stall_o;
 
-  // ERR cases of the register map.
+  // The ERR cases of specification section 11.3. Every write, pop and CSR
+  // strobe below is gated by host_err, so an ERR has no effect.
   always_comb begin
     host_err = 1'b0;
     if (!host_mapped) begin

@@ -91,10 +91,38 @@ package puf_pkg;
   localparam int unsigned IRQ_FIFO_BIT = 2;
   localparam int unsigned IRQ_W = 3;
 
+  localparam int unsigned INSTR_FIELDS_W = 28;  // instruction word below the opcode
+
   typedef struct packed {
     puf_opcode_e opcode;
-    logic [27:0] fields;
+    logic [INSTR_FIELDS_W-1:0] fields;
   } puf_instr_t;
+
+  // Views of puf_instr_t.fields, one per op with operands (specification
+  // section 7); every bit not named as a field is reserved and must be 0.
+  typedef struct packed {
+    logic [19:0] reserved;  // [27:8]
+    logic [7:0]  delay;     // [7:0]
+  } puf_dsel_fields_t;
+
+  typedef struct packed {
+    logic [1:0]            reserved_hi;  // [27:26]
+    logic [VOTE_CNT_W-1:0] count;        // [25:16]
+    logic [11:0]           reserved_lo;  // [15:4]
+    logic                  early_exit;   // [3]
+    logic [2:0]            mode;         // [2:0]
+  } puf_vote_fields_t;
+
+  typedef struct packed {
+    logic [15:0]             reserved;  // [27:12]
+    logic [STAGE2_CNT_W-1:0] count;     // [11:0]
+  } puf_stage2_fields_t;
+
+  typedef struct packed {
+    logic [7:0]            reserved;  // [27:20]
+    logic [LOOP_CNT_W-1:0] count;     // [19:8]
+    logic [PC_FIELD_W-1:0] target;    // [7:0]
+  } puf_loop_fields_t;
 
   typedef struct packed {
     puf_vote_mode_e mode;
@@ -139,5 +167,16 @@ package puf_pkg;
     logic [PC_FIELD_W-1:0] err_pc;
     logic [PC_FIELD_W-1:0] pc;
   } puf_seq_status_t;
+
+  // STATUS register as read by the host (specification section 11.2).
+  typedef struct packed {
+    logic [LEVEL_W-1:0] fifo_level;  // committed words
+    logic [PC_FIELD_W-1:0] pc;
+    logic [PC_FIELD_W-1:0] err_pc;
+    puf_err_e err_code;
+    logic [1:0] reserved;
+    logic locked;
+    logic running;
+  } puf_status_reg_t;
 
 endpackage

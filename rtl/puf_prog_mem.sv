@@ -24,16 +24,16 @@ module puf_prog_mem
 
   localparam int unsigned PC_W = $clog2(PROG_DEPTH);
 
-  logic              ram_wr_en;
-  logic [  PC_W-1:0] ram_wr_addr;
-  logic              ram_rd_en;
-  logic [  PC_W-1:0] ram_rd_addr;
-  logic [WORD_W-1:0] ram_rd_data;
+  logic              prog_ram_wr_en;
+  logic [  PC_W-1:0] prog_ram_wr_addr;
+  logic              prog_ram_rd_en;
+  logic [  PC_W-1:0] prog_ram_rd_addr;
+  logic [WORD_W-1:0] prog_ram_rd_data;
 
-  assign ram_wr_en   = host_prog_req_i.wr;
-  assign ram_wr_addr = host_prog_req_i.addr[PC_W-1:0];
-  assign ram_rd_en   = seq_prog_sel_i ? seq_prog_rd_i : host_prog_req_i.rd;
-  assign ram_rd_addr = seq_prog_sel_i ? seq_prog_addr_i : host_prog_req_i.addr[PC_W-1:0];
+  assign prog_ram_wr_en   = host_prog_req_i.wr;
+  assign prog_ram_wr_addr = host_prog_req_i.addr[PC_W-1:0];
+  assign prog_ram_rd_en   = seq_prog_sel_i ? seq_prog_rd_i : host_prog_req_i.rd;
+  assign prog_ram_rd_addr = seq_prog_sel_i ? seq_prog_addr_i : host_prog_req_i.addr[PC_W-1:0];
 
   puf_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -41,15 +41,15 @@ module puf_prog_mem
   ) u_ram (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .wr_en_i  (ram_wr_en),
-      .wr_addr_i(ram_wr_addr),
+      .wr_en_i  (prog_ram_wr_en),
+      .wr_addr_i(prog_ram_wr_addr),
       .wr_data_i(host_prog_req_i.wdata),
-      .rd_en_i  (ram_rd_en),
-      .rd_addr_i(ram_rd_addr),
-      .rd_data_o(ram_rd_data)
+      .rd_en_i  (prog_ram_rd_en),
+      .rd_addr_i(prog_ram_rd_addr),
+      .rd_data_o(prog_ram_rd_data)
   );
 
-  assign prog_host_rdata_o = ram_rd_data;
-  assign prog_seq_rdata_o  = ram_rd_data;
+  assign prog_host_rdata_o = prog_ram_rd_data;
+  assign prog_seq_rdata_o  = prog_ram_rd_data;
 
 endmodule

@@ -54,181 +54,177 @@ module puf_sequencer
   localparam logic [PC_FIELD_W-1:0] ERR_PC_PAST_END = PC_FIELD_W'(PROG_DEPTH);
   localparam logic [7:0] DSEL_SHORT = 8'(DELAY_SHORT);
   localparam logic [7:0] DSEL_LONG = 8'(DELAY_LONG);
+  localparam int unsigned VOTE_MODE_W = $bits(puf_vote_mode_e);
   localparam logic [2:0] VOTE_MODE_LAST = 3'(VOTE_PURE);
   localparam puf_vote_cfg_t VOTE_CFG_START = '{mode: VOTE_OFF, early_exit: 1'b0, count: 10'd1};
 
-  // ---------------------------------------------------------------------------
-  // Flops
-  // ---------------------------------------------------------------------------
-  logic                             running_q;
-  logic                             running_d;
-  logic                             running_en;
+  logic                                seq_running_q;
+  logic                                seq_running_d;
+  logic                                seq_running_en;
   // A stage op at the last word was handed over; PC_OVERFLOW follows once
   // stage_ctrl has finished it.
-  logic                             past_end_wait_q;
-  logic                             past_end_wait_d;
-  logic                             past_end_wait_en;
-  logic          [        PC_W-1:0] pc_q;
-  logic          [        PC_W-1:0] pc_d;
-  logic                             pc_en;
-  logic          [        PC_W-1:0] stage_pc_q;
-  logic                             stage_pc_en;
-  puf_err_e                         err_code_q;
-  puf_err_e                         err_code_d;
-  logic          [  PC_FIELD_W-1:0] err_pc_q;
-  logic          [  PC_FIELD_W-1:0] err_pc_d;
-  logic                             err_en;
-  logic                             zeroize_q;
-  logic                             delay_sel_q;
-  logic                             delay_sel_d;
-  logic                             delay_sel_en;
-  puf_vote_cfg_t                    vote_cfg_q;
-  puf_vote_cfg_t                    vote_cfg_d;
-  logic                             vote_cfg_en;
-  logic                             stage1_seen_q;
-  logic                             stage1_seen_d;
-  logic                             stage1_seen_en;
-  logic                             loop_active_q;
-  logic                             loop_active_d;
-  logic          [        PC_W-1:0] loop_pc_q;
-  logic          [  LOOP_CNT_W-1:0] loop_remaining_q;
-  logic          [  LOOP_CNT_W-1:0] loop_remaining_d;
-  logic                             loop_en;
+  logic                                seq_past_end_wait_q;
+  logic                                seq_past_end_wait_d;
+  logic                                seq_past_end_wait_en;
+  logic               [      PC_W-1:0] seq_pc_q;
+  logic               [      PC_W-1:0] seq_pc_d;
+  logic                                seq_pc_en;
+  logic               [      PC_W-1:0] seq_stage_pc_q;
+  logic                                seq_stage_pc_en;
+  puf_err_e                            seq_err_code_q;
+  puf_err_e                            seq_err_code_d;
+  logic               [PC_FIELD_W-1:0] seq_err_pc_q;
+  logic               [PC_FIELD_W-1:0] seq_err_pc_d;
+  logic                                seq_err_en;
+  logic                                seq_zeroize_q;
+  logic                                seq_delay_sel_q;
+  logic                                seq_delay_sel_d;
+  logic                                seq_delay_sel_en;
+  puf_vote_cfg_t                       seq_vote_cfg_q;
+  puf_vote_cfg_t                       seq_vote_cfg_d;
+  logic                                seq_vote_cfg_en;
+  logic                                seq_stage1_seen_q;
+  logic                                seq_stage1_seen_d;
+  logic                                seq_stage1_seen_en;
+  logic                                seq_loop_active_q;
+  logic                                seq_loop_active_d;
+  logic               [      PC_W-1:0] seq_loop_pc_q;
+  logic               [LOOP_CNT_W-1:0] seq_loop_remaining_q;
+  logic               [LOOP_CNT_W-1:0] seq_loop_remaining_d;
+  logic                                seq_loop_en;
 
-  // ---------------------------------------------------------------------------
-  // Decode of the word at pc_q
-  // ---------------------------------------------------------------------------
-  puf_instr_t                       instr;
-  logic          [  PC_FIELD_W-1:0] pc_field;
-  logic          [             7:0] dsel_value;
-  logic          [             2:0] vote_mode_field;
-  logic          [  VOTE_CNT_W-1:0] vote_count;
-  logic          [STAGE2_CNT_W-1:0] stage2_count;
-  logic          [  PC_FIELD_W-1:0] loop_target;
-  logic          [  LOOP_CNT_W-1:0] loop_count;
-  logic                             op_illegal;
-  logic                             op_is_stage;
-  logic                             op_is_poly;
-  logic                             op_is_seed;
-  logic                             op_is_dsel;
-  logic                             op_is_vote;
-  logic                             op_is_stage1;
-  logic                             op_is_stage2;
-  logic                             op_is_push;
-  logic                             op_is_loop;
-  logic                             op_is_halt;
-  logic                             loop_taken;
-  logic                             pc_at_last;
+  // Decoded straight from the RAM read register, which holds the word at
+  // seq_pc_q, so that no cycle is spent on a separate instruction register.
+  puf_instr_t                          seq_instr;
+  puf_dsel_fields_t                    seq_dsel_fields;
+  puf_vote_fields_t                    seq_vote_fields;
+  puf_stage2_fields_t                  seq_stage2_fields;
+  puf_loop_fields_t                    seq_loop_fields;
+  logic               [PC_FIELD_W-1:0] seq_pc_field;
+  logic                                seq_op_illegal;
+  logic                                seq_op_is_stage;
+  logic                                seq_op_is_poly;
+  logic                                seq_op_is_seed;
+  logic                                seq_op_is_dsel;
+  logic                                seq_op_is_vote;
+  logic                                seq_op_is_stage1;
+  logic                                seq_op_is_stage2;
+  logic                                seq_op_is_push;
+  logic                                seq_op_is_loop;
+  logic                                seq_op_is_halt;
+  logic                                seq_loop_taken;
+  logic                                seq_pc_at_last;
 
-  assign instr           = puf_instr_t'(prog_seq_rdata_i);
-  assign pc_field        = PC_FIELD_W'(pc_q);
-  assign dsel_value      = instr.fields[7:0];
-  assign vote_mode_field = instr.fields[2:0];
-  assign vote_count      = instr.fields[25:16];
-  assign stage2_count    = instr.fields[11:0];
-  assign loop_target     = instr.fields[7:0];
-  assign loop_count      = instr.fields[19:8];
-  assign pc_at_last      = (pc_q == PC_LAST);
+  assign seq_instr         = puf_instr_t'(prog_seq_rdata_i);
+  assign seq_pc_field      = PC_FIELD_W'(seq_pc_q);
+  assign seq_dsel_fields   = puf_dsel_fields_t'(seq_instr.fields);
+  assign seq_vote_fields   = puf_vote_fields_t'(seq_instr.fields);
+  assign seq_stage2_fields = puf_stage2_fields_t'(seq_instr.fields);
+  assign seq_loop_fields   = puf_loop_fields_t'(seq_instr.fields);
+  assign seq_pc_at_last    = (seq_pc_q == PC_LAST);
 
-  assign op_is_poly      = (instr.opcode == OP_POLY);
-  assign op_is_seed      = (instr.opcode == OP_SEED);
-  assign op_is_dsel      = (instr.opcode == OP_DSEL);
-  assign op_is_vote      = (instr.opcode == OP_VOTE);
-  assign op_is_stage1    = (instr.opcode == OP_STAGE1);
-  assign op_is_stage2    = (instr.opcode == OP_STAGE2);
-  assign op_is_push      = (instr.opcode == OP_PUSH);
-  assign op_is_loop      = (instr.opcode == OP_LOOP);
-  assign op_is_halt      = (instr.opcode == OP_HALT);
-  assign op_is_stage     = op_is_stage1 | op_is_stage2;
+  assign seq_op_is_poly    = (seq_instr.opcode == OP_POLY);
+  assign seq_op_is_seed    = (seq_instr.opcode == OP_SEED);
+  assign seq_op_is_dsel    = (seq_instr.opcode == OP_DSEL);
+  assign seq_op_is_vote    = (seq_instr.opcode == OP_VOTE);
+  assign seq_op_is_stage1  = (seq_instr.opcode == OP_STAGE1);
+  assign seq_op_is_stage2  = (seq_instr.opcode == OP_STAGE2);
+  assign seq_op_is_push    = (seq_instr.opcode == OP_PUSH);
+  assign seq_op_is_loop    = (seq_instr.opcode == OP_LOOP);
+  assign seq_op_is_halt    = (seq_instr.opcode == OP_HALT);
+  assign seq_op_is_stage   = seq_op_is_stage1 | seq_op_is_stage2;
 
-  logic vote_count_over;
+  logic seq_vote_count_over;
   if (MAX_VOTES < (2 ** VOTE_CNT_W) - 1) begin : gen_vote_limit
-    assign vote_count_over = (vote_count > VOTE_CNT_W'(MAX_VOTES));
+    assign seq_vote_count_over = (seq_vote_fields.count > VOTE_CNT_W'(MAX_VOTES));
   end else begin : gen_vote_field_limit
     // Every count the field can hold is allowed.
-    assign vote_count_over = 1'b0;
+    assign seq_vote_count_over = 1'b0;
   end
 
   // Field checks: reserved bits must be 0 and every field in range.
   always_comb begin
-    case (instr.opcode)
-      OP_POLY, OP_SEED, OP_STAGE1, OP_PUSH, OP_HALT: op_illegal = (instr.fields != '0);
+    case (seq_instr.opcode)
+      OP_POLY, OP_SEED, OP_STAGE1, OP_PUSH, OP_HALT: seq_op_illegal = (seq_instr.fields != '0);
       OP_DSEL: begin
-        op_illegal = (instr.fields[27:8] != '0) || !((dsel_value == DSEL_SHORT) ||
-                                                      (dsel_value == DSEL_LONG));
+        seq_op_illegal = (seq_dsel_fields.reserved != '0) ||
+            !((seq_dsel_fields.delay == DSEL_SHORT) || (seq_dsel_fields.delay == DSEL_LONG));
       end
       OP_VOTE: begin
-        op_illegal = (instr.fields[27:26] != '0) || (instr.fields[15:4] != '0) ||
-            (vote_mode_field > VOTE_MODE_LAST) || !vote_count[0] || vote_count_over;
+        // V must be odd: an even count has no majority.
+        seq_op_illegal = (seq_vote_fields.reserved_hi != '0) ||
+            (seq_vote_fields.reserved_lo != '0) || (seq_vote_fields.mode > VOTE_MODE_LAST) ||
+            !seq_vote_fields.count[0] || seq_vote_count_over;
       end
-      OP_STAGE2: op_illegal = (instr.fields[27:12] != '0) || (stage2_count == '0);
+      OP_STAGE2: begin
+        seq_op_illegal = (seq_stage2_fields.reserved != '0) || (seq_stage2_fields.count == '0);
+      end
       // Backward target only; one loop level: a second LOOP while one is
       // active is refused.
       OP_LOOP: begin
-        op_illegal = (instr.fields[27:20] != '0) || (loop_target >= pc_field) ||
-            (loop_active_q && (loop_pc_q != pc_q));
+        seq_op_illegal = (seq_loop_fields.reserved != '0) ||
+            (seq_loop_fields.target >= seq_pc_field) ||
+            (seq_loop_active_q && (seq_loop_pc_q != seq_pc_q));
       end
-      default: op_illegal = 1'b1;
+      default: seq_op_illegal = 1'b1;
     endcase
   end
 
   // A LOOP jumps back unless it starts with K = 0 or its count is used up.
-  assign loop_taken = loop_active_q ? (loop_remaining_q != '0) : (loop_count != '0);
+  assign seq_loop_taken = seq_loop_active_q ? (seq_loop_remaining_q != '0) :
+      (seq_loop_fields.count != '0);
 
-  // ---------------------------------------------------------------------------
-  // Execution
-  // ---------------------------------------------------------------------------
-  logic     start_accept;
-  logic     abort_accept;
-  logic     stage_error_accept;
-  logic     run_end_other;
-  logic     fetch_live;
-  logic     exec_cycle;
-  logic     stage_try;
-  logic     stage_err;
-  logic     stage_fixed_err;
-  puf_err_e stage_err_code;
-  logic     stage_xfer;
-  logic     cfg_err;
-  puf_err_e cfg_err_code;
-  logic     push_done;
-  logic     op_complete;
-  logic     pc_jump;
-  logic     pc_step;
-  logic     past_end_err;
-  logic     own_err;
-  puf_err_e own_err_code;
-  logic     run_error;
-  logic     run_done;
+  logic     seq_start_accept;
+  logic     seq_abort_accept;
+  logic     seq_stage_error_accept;
+  logic     seq_run_end_other;
+  logic     seq_fetch_live;
+  logic     seq_exec_cycle;
+  logic     seq_stage_try;
+  logic     seq_stage_err;
+  logic     seq_stage_fixed_err;
+  puf_err_e seq_stage_err_code;
+  logic     seq_stage_xfer;
+  logic     seq_cfg_err;
+  puf_err_e seq_cfg_err_code;
+  logic     seq_push_done;
+  logic     seq_op_complete;
+  logic     seq_pc_jump;
+  logic     seq_pc_step;
+  logic     seq_past_end_err;
+  logic     seq_own_err;
+  puf_err_e seq_own_err_code;
+  logic     seq_run_error;
+  logic     seq_run_done;
 
-  assign start_accept       = csr_seq_start_i & ~running_q;
-  assign abort_accept       = csr_seq_abort_i & running_q;
-  assign stage_error_accept = stage_seq_error_i & running_q;
+  assign seq_start_accept       = csr_seq_start_i & ~seq_running_q;
+  assign seq_abort_accept       = csr_seq_abort_i & seq_running_q;
+  assign seq_stage_error_accept = stage_seq_error_i & seq_running_q;
   // Run ends that come from outside the decode; they suppress every effect of
   // the current instruction, so nothing is loaded, handed over or committed at
   // the edge that ends the run.
-  assign run_end_other      = abort_accept | stage_error_accept;
-  assign fetch_live         = running_q & ~past_end_wait_q;
+  assign seq_run_end_other      = seq_abort_accept | seq_stage_error_accept;
+  assign seq_fetch_live         = seq_running_q & ~seq_past_end_wait_q;
 
   // Non-stage ops execute only with stage_ctrl idle, so configuration never
   // changes under a running stage op; stage ops are checked when stage_ctrl
   // would accept them. Errors therefore occur in program order.
-  assign exec_cycle         = fetch_live & ~op_is_stage & stage_seq_idle_i;
-  assign stage_try          = fetch_live & op_is_stage & stage_seq_op_ready_i;
+  assign seq_exec_cycle         = seq_fetch_live & ~seq_op_is_stage & stage_seq_idle_i;
+  assign seq_stage_try          = seq_fetch_live & seq_op_is_stage & stage_seq_op_ready_i;
 
   always_comb begin
-    stage_err      = 1'b1;
-    stage_err_code = ERR_ILLEGAL_OP;
-    if (op_illegal) begin
-      stage_err_code = ERR_ILLEGAL_OP;
-    end else if (op_is_stage1 && lfsr_seq_taps_zero_i) begin
-      stage_err_code = ERR_ZERO_POLY;
-    end else if (op_is_stage1 && lfsr_seq_state_zero_i) begin
-      stage_err_code = ERR_ZERO_SEED;
-    end else if (op_is_stage2 && !stage1_seen_q) begin
-      stage_err_code = ERR_SEQUENCE;
+    seq_stage_err      = 1'b1;
+    seq_stage_err_code = ERR_ILLEGAL_OP;
+    if (seq_op_illegal) begin
+      seq_stage_err_code = ERR_ILLEGAL_OP;
+    end else if (seq_op_is_stage1 && lfsr_seq_taps_zero_i) begin
+      seq_stage_err_code = ERR_ZERO_POLY;
+    end else if (seq_op_is_stage1 && lfsr_seq_state_zero_i) begin
+      seq_stage_err_code = ERR_ZERO_SEED;
+    end else if (seq_op_is_stage2 && !seq_stage1_seen_q) begin
+      seq_stage_err_code = ERR_SEQUENCE;
     end else begin
-      stage_err = 1'b0;
+      seq_stage_err = 1'b0;
     end
   end
 
@@ -238,247 +234,242 @@ module puf_sequencer
   // only in the cycle where stage_ctrl is ready: there the error is raised
   // instead of a transfer, and valid never drops without a transfer while
   // the run goes on.
-  assign stage_fixed_err = op_illegal | (op_is_stage1 & lfsr_seq_taps_zero_i) |
-                           (op_is_stage2 & ~stage1_seen_q);
-  assign seq_stage_op_valid_o = fetch_live & op_is_stage & ~run_end_other & ~stage_fixed_err &
-                                ~(stage_seq_op_ready_i & op_is_stage1 & lfsr_seq_state_zero_i);
-  assign seq_stage_op_o.stage2 = op_is_stage2;
-  assign seq_stage_op_o.count = op_is_stage2 ? stage2_count : '0;
-  assign stage_xfer = seq_stage_op_valid_o & stage_seq_op_ready_i;
+  assign seq_stage_fixed_err = seq_op_illegal | (seq_op_is_stage1 & lfsr_seq_taps_zero_i) |
+      (seq_op_is_stage2 & ~seq_stage1_seen_q);
+  assign seq_stage_op_valid_o = seq_fetch_live & seq_op_is_stage & ~seq_run_end_other &
+      ~seq_stage_fixed_err & ~(stage_seq_op_ready_i & seq_op_is_stage1 & lfsr_seq_state_zero_i);
+  assign seq_stage_op_o.stage2 = seq_op_is_stage2;
+  assign seq_stage_op_o.count = seq_op_is_stage2 ? seq_stage2_fields.count : '0;
+  assign seq_stage_xfer = seq_stage_op_valid_o & stage_seq_op_ready_i;
 
   always_comb begin
-    cfg_err      = 1'b1;
-    cfg_err_code = ERR_ILLEGAL_OP;
-    if (op_illegal) begin
-      cfg_err_code = ERR_ILLEGAL_OP;
-    end else if (op_is_poly && lfsr_seq_poly_in_zero_i) begin
-      cfg_err_code = ERR_ZERO_POLY;
-    end else if (op_is_seed && lfsr_seq_seed_in_zero_i) begin
-      cfg_err_code = ERR_ZERO_SEED;
-    end else if (op_is_push && asm_seq_push_overflow_i) begin
-      cfg_err_code = ERR_RESP_OVERFLOW;
+    seq_cfg_err      = 1'b1;
+    seq_cfg_err_code = ERR_ILLEGAL_OP;
+    if (seq_op_illegal) begin
+      seq_cfg_err_code = ERR_ILLEGAL_OP;
+    end else if (seq_op_is_poly && lfsr_seq_poly_in_zero_i) begin
+      seq_cfg_err_code = ERR_ZERO_POLY;
+    end else if (seq_op_is_seed && lfsr_seq_seed_in_zero_i) begin
+      seq_cfg_err_code = ERR_ZERO_SEED;
+    end else if (seq_op_is_push && asm_seq_push_overflow_i) begin
+      seq_cfg_err_code = ERR_RESP_OVERFLOW;
     end else begin
-      cfg_err = 1'b0;
+      seq_cfg_err = 1'b0;
     end
   end
 
   // PUSH waits for idle, then for the response path.
-  assign seq_asm_push_valid_o = exec_cycle & op_is_push & ~op_illegal & ~run_end_other;
-  assign push_done = seq_asm_push_valid_o & asm_seq_push_ready_i;
+  assign seq_asm_push_valid_o = seq_exec_cycle & seq_op_is_push & ~seq_op_illegal &
+      ~seq_run_end_other;
+  assign seq_push_done = seq_asm_push_valid_o & asm_seq_push_ready_i;
 
   // A non-stage op other than HALT completes in its execute cycle (PUSH at
   // its handshake).
-  assign op_complete = exec_cycle & ~cfg_err & ~run_end_other & ~op_is_halt &
-                       (~op_is_push | push_done);
-  assign pc_jump = op_complete & op_is_loop & loop_taken;
-  assign pc_step = (op_complete | stage_xfer) & ~pc_jump & ~pc_at_last;
+  assign seq_op_complete = seq_exec_cycle & ~seq_cfg_err & ~seq_run_end_other & ~seq_op_is_halt &
+      (~seq_op_is_push | seq_push_done);
+  assign seq_pc_jump = seq_op_complete & seq_op_is_loop & seq_loop_taken;
+  assign seq_pc_step = (seq_op_complete | seq_stage_xfer) & ~seq_pc_jump & ~seq_pc_at_last;
 
   // Running past the last word: at once for a non-stage op, after stage_ctrl
   // has finished for a stage op.
-  assign past_end_err = (op_complete & pc_at_last & ~pc_jump) |
-                        (running_q & past_end_wait_q & stage_seq_idle_i);
+  assign seq_past_end_err = (seq_op_complete & seq_pc_at_last & ~seq_pc_jump) |
+      (seq_running_q & seq_past_end_wait_q & stage_seq_idle_i);
 
   always_comb begin
-    own_err      = 1'b1;
-    own_err_code = ERR_PC_OVERFLOW;
-    if (stage_try && stage_err) begin
-      own_err_code = stage_err_code;
-    end else if (exec_cycle && cfg_err) begin
-      own_err_code = cfg_err_code;
-    end else if (past_end_err) begin
-      own_err_code = ERR_PC_OVERFLOW;
+    seq_own_err      = 1'b1;
+    seq_own_err_code = ERR_PC_OVERFLOW;
+    if (seq_stage_try && seq_stage_err) begin
+      seq_own_err_code = seq_stage_err_code;
+    end else if (seq_exec_cycle && seq_cfg_err) begin
+      seq_own_err_code = seq_cfg_err_code;
+    end else if (seq_past_end_err) begin
+      seq_own_err_code = ERR_PC_OVERFLOW;
     end else begin
-      own_err = 1'b0;
+      seq_own_err = 1'b0;
     end
   end
 
-  assign run_error       = run_end_other | own_err;
-  assign run_done        = exec_cycle & op_is_halt & ~op_illegal & ~run_end_other;
-  assign seq_csr_done_o  = run_done;
-  assign seq_csr_error_o = run_error;
+  assign seq_run_error   = seq_run_end_other | seq_own_err;
+  assign seq_run_done    = seq_exec_cycle & seq_op_is_halt & ~seq_op_illegal & ~seq_run_end_other;
+  assign seq_csr_done_o  = seq_run_done;
+  assign seq_csr_error_o = seq_run_error;
 
   // Abort wins over any other error in the same cycle; an error of stage_ctrl
   // belongs to an op issued earlier than the current word.
   always_comb begin
-    err_code_d = ERR_NONE;
-    err_pc_d   = '0;
-    if (abort_accept) begin
-      err_code_d = ERR_ABORTED;
-      err_pc_d   = pc_field;
-    end else if (stage_error_accept) begin
-      err_code_d = stage_seq_err_code_i;
-      err_pc_d   = PC_FIELD_W'(stage_pc_q);
-    end else if (own_err) begin
-      err_code_d = own_err_code;
-      err_pc_d   = (own_err_code == ERR_PC_OVERFLOW) ? ERR_PC_PAST_END : pc_field;
+    seq_err_code_d = ERR_NONE;
+    seq_err_pc_d   = '0;
+    if (seq_abort_accept) begin
+      seq_err_code_d = ERR_ABORTED;
+      seq_err_pc_d   = seq_pc_field;
+    end else if (seq_stage_error_accept) begin
+      seq_err_code_d = stage_seq_err_code_i;
+      seq_err_pc_d   = PC_FIELD_W'(seq_stage_pc_q);
+    end else if (seq_own_err) begin
+      seq_err_code_d = seq_own_err_code;
+      seq_err_pc_d   = (seq_own_err_code == ERR_PC_OVERFLOW) ? ERR_PC_PAST_END : seq_pc_field;
     end
   end
-  assign err_en = start_accept | run_error;
+  assign seq_err_en = seq_start_accept | seq_run_error;
 
-  // ---------------------------------------------------------------------------
-  // Next-state values
-  // ---------------------------------------------------------------------------
-  assign running_en = start_accept | run_error | run_done;
-  assign running_d = start_accept;
+  assign seq_running_en = seq_start_accept | seq_run_error | seq_run_done;
+  assign seq_running_d = seq_start_accept;
 
-  assign past_end_wait_en = start_accept | run_error | run_done | (stage_xfer & pc_at_last);
-  assign past_end_wait_d = stage_xfer & pc_at_last;
+  assign seq_past_end_wait_en = seq_start_accept | seq_run_error | seq_run_done |
+      (seq_stage_xfer & seq_pc_at_last);
+  assign seq_past_end_wait_d = seq_stage_xfer & seq_pc_at_last;
 
   always_comb begin
-    pc_d = pc_q;
-    if (start_accept) begin
-      pc_d = PC_FIRST;
-    end else if (pc_jump) begin
-      pc_d = loop_target[PC_W-1:0];
-    end else if (pc_step) begin
-      pc_d = pc_q + PC_W'(1);
+    seq_pc_d = seq_pc_q;
+    if (seq_start_accept) begin
+      seq_pc_d = PC_FIRST;
+    end else if (seq_pc_jump) begin
+      seq_pc_d = seq_loop_fields.target[PC_W-1:0];
+    end else if (seq_pc_step) begin
+      seq_pc_d = seq_pc_q + PC_W'(1);
     end
   end
-  assign pc_en = start_accept | pc_jump | pc_step;
+  assign seq_pc_en = seq_start_accept | seq_pc_jump | seq_pc_step;
 
   // The op running in stage_ctrl, for ERR_PC of its errors.
-  assign stage_pc_en = stage_xfer;
+  assign seq_stage_pc_en = seq_stage_xfer;
 
-  assign delay_sel_en = start_accept | (op_complete & op_is_dsel);
-  assign delay_sel_d = start_accept ? 1'b0 : (dsel_value == DSEL_LONG);
+  assign seq_delay_sel_en = seq_start_accept | (seq_op_complete & seq_op_is_dsel);
+  assign seq_delay_sel_d = seq_start_accept ? 1'b0 : (seq_dsel_fields.delay == DSEL_LONG);
 
-  assign vote_cfg_en = start_accept | (op_complete & op_is_vote);
+  assign seq_vote_cfg_en = seq_start_accept | (seq_op_complete & seq_op_is_vote);
   always_comb begin
-    vote_cfg_d = VOTE_CFG_START;
-    if (!start_accept) begin
-      vote_cfg_d.mode       = puf_vote_mode_e'(vote_mode_field[1:0]);
-      vote_cfg_d.early_exit = instr.fields[3];
-      vote_cfg_d.count      = vote_count;
+    seq_vote_cfg_d = VOTE_CFG_START;
+    if (!seq_start_accept) begin
+      seq_vote_cfg_d.mode       = puf_vote_mode_e'(seq_vote_fields.mode[VOTE_MODE_W-1:0]);
+      seq_vote_cfg_d.early_exit = seq_vote_fields.early_exit;
+      seq_vote_cfg_d.count      = seq_vote_fields.count;
     end
   end
 
-  assign stage1_seen_en = start_accept | (op_complete & op_is_seed) | (stage_xfer & op_is_stage1);
-  assign stage1_seen_d = ~start_accept & stage_xfer;
+  assign seq_stage1_seen_en = seq_start_accept | (seq_op_complete & seq_op_is_seed) |
+      (seq_stage_xfer & seq_op_is_stage1);
+  assign seq_stage1_seen_d = ~seq_start_accept & seq_stage_xfer;
 
-  assign loop_en = start_accept | (op_complete & op_is_loop);
+  assign seq_loop_en = seq_start_accept | (seq_op_complete & seq_op_is_loop);
   always_comb begin
-    loop_active_d    = 1'b0;
-    loop_remaining_d = loop_remaining_q;
-    if (!start_accept) begin
-      if (!loop_active_q) begin
-        loop_active_d    = (loop_count != '0);
-        loop_remaining_d = loop_count - LOOP_CNT_W'(1);
+    seq_loop_active_d    = 1'b0;
+    seq_loop_remaining_d = seq_loop_remaining_q;
+    if (!seq_start_accept) begin
+      if (!seq_loop_active_q) begin
+        seq_loop_active_d    = (seq_loop_fields.count != '0);
+        seq_loop_remaining_d = seq_loop_fields.count - LOOP_CNT_W'(1);
       end else begin
-        loop_active_d    = (loop_remaining_q != '0);
-        loop_remaining_d = loop_remaining_q - LOOP_CNT_W'(1);
+        seq_loop_active_d    = (seq_loop_remaining_q != '0);
+        seq_loop_remaining_d = seq_loop_remaining_q - LOOP_CNT_W'(1);
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Registers
-  // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else if (running_en) begin
-      running_q <= running_d;
+      seq_running_q <= 1'b0;
+    end else if (seq_running_en) begin
+      seq_running_q <= seq_running_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      past_end_wait_q <= 1'b0;
-    end else if (past_end_wait_en) begin
-      past_end_wait_q <= past_end_wait_d;
+      seq_past_end_wait_q <= 1'b0;
+    end else if (seq_past_end_wait_en) begin
+      seq_past_end_wait_q <= seq_past_end_wait_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pc_q <= PC_FIRST;
-    end else if (pc_en) begin
-      pc_q <= pc_d;
+      seq_pc_q <= PC_FIRST;
+    end else if (seq_pc_en) begin
+      seq_pc_q <= seq_pc_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage_pc_q <= PC_FIRST;
-    end else if (stage_pc_en) begin
-      stage_pc_q <= pc_q;
+      seq_stage_pc_q <= PC_FIRST;
+    end else if (seq_stage_pc_en) begin
+      seq_stage_pc_q <= seq_pc_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_code_q <= ERR_NONE;
-      err_pc_q   <= '0;
-    end else if (err_en) begin
-      err_code_q <= err_code_d;
-      err_pc_q   <= err_pc_d;
+      seq_err_code_q <= ERR_NONE;
+      seq_err_pc_q   <= '0;
+    end else if (seq_err_en) begin
+      seq_err_code_q <= seq_err_code_d;
+      seq_err_pc_q   <= seq_err_pc_d;
     end
   end
 
-  // High for the one cycle after a run ends.
+  // Registered so that the zeroize fan-out to every datapath flop starts
+  // from a flop and not from the run-end decode.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      zeroize_q <= 1'b0;
+      seq_zeroize_q <= 1'b0;
     end else begin
-      zeroize_q <= run_error | run_done;
+      seq_zeroize_q <= seq_run_error | seq_run_done;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      delay_sel_q <= 1'b0;
-    end else if (delay_sel_en) begin
-      delay_sel_q <= delay_sel_d;
+      seq_delay_sel_q <= 1'b0;
+    end else if (seq_delay_sel_en) begin
+      seq_delay_sel_q <= seq_delay_sel_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      vote_cfg_q <= VOTE_CFG_START;
-    end else if (vote_cfg_en) begin
-      vote_cfg_q <= vote_cfg_d;
+      seq_vote_cfg_q <= VOTE_CFG_START;
+    end else if (seq_vote_cfg_en) begin
+      seq_vote_cfg_q <= seq_vote_cfg_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stage1_seen_q <= 1'b0;
-    end else if (stage1_seen_en) begin
-      stage1_seen_q <= stage1_seen_d;
+      seq_stage1_seen_q <= 1'b0;
+    end else if (seq_stage1_seen_en) begin
+      seq_stage1_seen_q <= seq_stage1_seen_d;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loop_active_q    <= 1'b0;
-      loop_pc_q        <= PC_FIRST;
-      loop_remaining_q <= '0;
-    end else if (loop_en) begin
-      loop_active_q    <= loop_active_d;
-      loop_pc_q        <= pc_q;
-      loop_remaining_q <= loop_remaining_d;
+      seq_loop_active_q    <= 1'b0;
+      seq_loop_pc_q        <= PC_FIRST;
+      seq_loop_remaining_q <= '0;
+    end else if (seq_loop_en) begin
+      seq_loop_active_q    <= seq_loop_active_d;
+      seq_loop_pc_q        <= seq_pc_q;
+      seq_loop_remaining_q <= seq_loop_remaining_d;
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Outputs
-  // ---------------------------------------------------------------------------
   // The START acceptance edge reads word 0; while running the read address is
-  // the next PC, so the word on prog_seq_rdata_i is always the one at pc_q.
-  assign seq_prog_sel_o            = running_q | csr_seq_start_i;
-  assign seq_prog_rd_o             = pc_en;
-  assign seq_prog_addr_o           = pc_d;
+  // the next PC, so the word on prog_seq_rdata_i is always the one at seq_pc_q.
+  assign seq_prog_sel_o            = seq_running_q | csr_seq_start_i;
+  assign seq_prog_rd_o             = seq_pc_en;
+  assign seq_prog_addr_o           = seq_pc_d;
 
-  assign seq_lfsr_poly_load_o      = op_complete & op_is_poly;
-  assign seq_lfsr_seed_load_o      = op_complete & op_is_seed;
-  assign seq_mix_clear_o           = op_complete & op_is_seed;
-  assign seq_tlri_cfg_o            = vote_cfg_q;
-  assign seq_puf_delay_sel_o       = delay_sel_q;
-  assign seq_all_zeroize_o         = zeroize_q;
+  assign seq_lfsr_poly_load_o      = seq_op_complete & seq_op_is_poly;
+  assign seq_lfsr_seed_load_o      = seq_op_complete & seq_op_is_seed;
+  assign seq_mix_clear_o           = seq_op_complete & seq_op_is_seed;
+  assign seq_tlri_cfg_o            = seq_vote_cfg_q;
+  assign seq_puf_delay_sel_o       = seq_delay_sel_q;
+  assign seq_all_zeroize_o         = seq_zeroize_q;
 
-  assign seq_csr_status_o.running  = running_q;
-  assign seq_csr_status_o.err_code = err_code_q;
-  assign seq_csr_status_o.err_pc   = err_pc_q;
-  assign seq_csr_status_o.pc       = pc_field;
+  assign seq_csr_status_o.running  = seq_running_q;
+  assign seq_csr_status_o.err_code = seq_err_code_q;
+  assign seq_csr_status_o.err_pc   = seq_err_pc_q;
+  assign seq_csr_status_o.pc       = seq_pc_field;
 
 endmodule

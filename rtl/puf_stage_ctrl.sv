@@ -60,6 +60,7 @@ module puf_stage_ctrl
 
   stage_state_e                    stage_state_q;
   stage_state_e                    stage_state_d;
+  logic                            stage_state_en;
   logic                            stage_stage2_q;  // the running op is STAGE2
   logic                            stage_stage2_en;
   logic                            stage_init_q;  // next decision is the initialization
@@ -115,7 +116,8 @@ module puf_stage_ctrl
   assign stage_overflow_err = stage_live & stage_room_wait & asm_stage_overflow_i;
 
   always_comb begin
-    stage_state_d = stage_state_q;
+    stage_state_en = 1'b1;
+    stage_state_d  = stage_state_q;
     if (!stage_live || stage_eval_err || stage_overflow_err) begin
       stage_state_d = STAGE_IDLE;
     end else if (stage_op_xfer) begin
@@ -126,13 +128,15 @@ module puf_stage_ctrl
       stage_state_d = STAGE_REQ;
     end else if (stage_req_xfer) begin
       stage_state_d = STAGE_WAIT;
+    end else begin
+      stage_state_en = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_state_q <= STAGE_IDLE;
-    end else begin
+    end else if (stage_state_en) begin
       stage_state_q <= stage_state_d;
     end
   end
@@ -201,14 +205,12 @@ module puf_stage_ctrl
     end
   end
 
-  // Sequencer
   assign stage_seq_op_ready_o = stage_op_ready;
   assign stage_seq_idle_o = stage_state_q == STAGE_IDLE;
   assign stage_seq_error_o = stage_eval_err | stage_overflow_err;
   assign stage_seq_err_code_o     = stage_eval_err ? eval_stage_err_code_i :
                                     stage_overflow_err ? ERR_RESP_OVERFLOW : ERR_NONE;
 
-  // eval_ctrl and tlri
   assign stage_eval_req_valid_o = stage_req_valid;
   assign stage_tlri_stage2_o = stage_stage2_q;
 
@@ -223,9 +225,10 @@ module puf_stage_ctrl
   assign stage_mix_commit_index_o = stage_index_q;
   assign stage_mix_decision_o = tlri_stage_decision_i;
 
-  // resp_asm and csr
   assign stage_asm_bit_valid_o = stage_decide & stage_stage2_q;
   assign stage_asm_bit_o = tlri_stage_decision_i.value;
+  // RELIABLE_COUNT counts the N_STAGES stage-1 bits; the initialization
+  // decision is not one of them.
   assign stage_csr_reliable_o     = stage_decide & ~stage_stage2_q & ~stage_init_q &
                                     tlri_stage_decision_i.reliable;
 

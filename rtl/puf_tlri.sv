@@ -31,8 +31,8 @@ module puf_tlri
   logic                           tlri_cnt_clear;
 
   logic          [VOTE_CNT_W-1:0] tlri_half;
-  logic          [VOTE_CNT_W-1:0] tlri_zeros_q;
-  logic          [VOTE_CNT_W-1:0] tlri_nonflags_q;
+  logic          [VOTE_CNT_W-1:0] tlri_zeros;
+  logic          [VOTE_CNT_W-1:0] tlri_nonflags;
   logic                           tlri_r1;
   logic                           tlri_flag;
   logic                           tlri_first;
@@ -56,14 +56,13 @@ module puf_tlri
   // increment select between "already at M" and "at M - 1", so the captured
   // result passes through one multiplexer level instead of an adder.
   assign tlri_half = {1'b0, seq_tlri_cfg_i.count[VOTE_CNT_W-1:1]};
-  assign tlri_zeros_q = tlri_evals_q - tlri_ones_q;
-  assign tlri_nonflags_q = tlri_evals_q - tlri_flags_q;
+  assign tlri_zeros = tlri_evals_q - tlri_ones_q;
+  assign tlri_nonflags = tlri_evals_q - tlri_flags_q;
 
   assign tlri_ones_maj = tlri_r1 ? (tlri_ones_q >= tlri_half) : (tlri_ones_q > tlri_half);
-  assign tlri_zeros_maj = tlri_r1 ? (tlri_zeros_q > tlri_half) : (tlri_zeros_q >= tlri_half);
+  assign tlri_zeros_maj = tlri_r1 ? (tlri_zeros > tlri_half) : (tlri_zeros >= tlri_half);
   assign tlri_flags_maj = tlri_flag ? (tlri_flags_q >= tlri_half) : (tlri_flags_q > tlri_half);
-  assign tlri_nonflags_maj = tlri_flag ? (tlri_nonflags_q > tlri_half) :
-                                         (tlri_nonflags_q >= tlri_half);
+  assign tlri_nonflags_maj = tlri_flag ? (tlri_nonflags > tlri_half) : (tlri_nonflags >= tlri_half);
 
   // This result is evaluation number V: evals_q = V - 1 = 2 (M - 1).
   assign tlri_last_vote = tlri_evals_q >= {tlri_half[VOTE_CNT_W-2:0], 1'b0};

@@ -28,12 +28,12 @@ module puf_csr_chk
     input logic            [ LEVEL_W-1:0] fifo_csr_level_i,
     input logic                           irq_o,
     // Internal state of puf_csr
-    input logic                           irq_done_q,
-    input logic                           irq_error_q,
-    input logic            [   IRQ_W-1:0] irq_enable_q,
-    input logic            [ LEVEL_W-1:0] fifo_thresh_q,
-    input logic            [  WORD_W-1:0] eval_count_q,
-    input logic            [  WORD_W-1:0] reliable_count_q
+    input logic                           csr_irq_done_q,
+    input logic                           csr_irq_error_q,
+    input logic            [   IRQ_W-1:0] csr_irq_enable_q,
+    input logic            [ LEVEL_W-1:0] csr_fifo_thresh_q,
+    input logic            [  WORD_W-1:0] csr_eval_count_q,
+    input logic            [  WORD_W-1:0] csr_reliable_count_q
 );
 
   localparam int unsigned CHAL_WORDS = (N_STAGES + WORD_W - 1) / WORD_W;
@@ -63,13 +63,13 @@ module puf_csr_chk
     end
   end
 
-  assign chk_fifo_cause = (fifo_thresh_q != '0) && (chk_level_q >= fifo_thresh_q);
+  assign chk_fifo_cause = (csr_fifo_thresh_q != '0) && (chk_level_q >= csr_fifo_thresh_q);
 
   // Counter values one strobe later, saturating.
-  assign chk_eval_count_next = (eval_csr_result_i && (eval_count_q != COUNT_MAX)) ?
-      eval_count_q + 1'b1 : eval_count_q;
-  assign chk_reliable_count_next = (stage_csr_reliable_i && (reliable_count_q != COUNT_MAX)) ?
-      reliable_count_q + 1'b1 : reliable_count_q;
+  assign chk_eval_count_next = (eval_csr_result_i && (csr_eval_count_q != COUNT_MAX)) ?
+      csr_eval_count_q + 1'b1 : csr_eval_count_q;
+  assign chk_reliable_count_next = (stage_csr_reliable_i && (csr_reliable_count_q != COUNT_MAX)) ?
+      csr_reliable_count_q + 1'b1 : csr_reliable_count_q;
   assign chk_wr_ctrl = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_CTRL);
   assign chk_wr_irq_status = host_csr_req_i.wr && (host_csr_req_i.sel == CSR_IRQ_STATUS);
   assign chk_wr_array = host_csr_req_i.wr &&
@@ -99,7 +99,7 @@ module puf_csr_chk
   // irq_o is the registered OR of the enabled causes.
   a_irq_value :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      irq_o == |({chk_fifo_cause, irq_error_q, irq_done_q} & irq_enable_q));
+      irq_o == |({chk_fifo_cause, csr_irq_error_q, csr_irq_done_q} & csr_irq_enable_q));
 
   // LOCK: never falls without reset, rises only by a CTRL write with LOCK.
   a_lock_sticky :
@@ -148,40 +148,40 @@ module puf_csr_chk
 
   // Interrupt causes.
   a_done_sets :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_csr_done_i |=> irq_done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_csr_done_i |=> csr_irq_done_q);
   a_error_sets :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_csr_error_i |=> irq_error_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_csr_error_i |=> csr_irq_error_q);
   a_done_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       chk_wr_irq_status && host_csr_req_i.wdata[IRQ_DONE_BIT] && !seq_csr_done_i |=>
-      !irq_done_q);
+      !csr_irq_done_q);
   a_error_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       chk_wr_irq_status && host_csr_req_i.wdata[IRQ_ERROR_BIT] && !seq_csr_error_i |=>
-      !irq_error_q);
+      !csr_irq_error_q);
   a_done_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !seq_csr_done_i && !chk_wr_irq_status |=> $stable(
-      irq_done_q
+      csr_irq_done_q
   ));
   a_error_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !seq_csr_error_i && !chk_wr_irq_status |=> $stable(
-      irq_error_q
+      csr_irq_error_q
   ));
 
   // Counters: cleared by START, count their strobes, saturate.
   a_counters_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      csr_seq_start_o |=> (eval_count_q == '0) && (reliable_count_q == '0));
+      csr_seq_start_o |=> (csr_eval_count_q == '0) && (csr_reliable_count_q == '0));
   a_eval_count_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !csr_seq_start_o |=> eval_count_q == $past(
+      !csr_seq_start_o |=> csr_eval_count_q == $past(
       chk_eval_count_next
   ));
   a_reliable_count_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !csr_seq_start_o |=> reliable_count_q == $past(
+      !csr_seq_start_o |=> csr_reliable_count_q == $past(
       chk_reliable_count_next
   ));
 
@@ -212,20 +212,21 @@ module puf_csr_chk
   });
   a_read_eval_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_csr_req_i.sel == CSR_EVAL_COUNT |-> csr_host_rdata_o == eval_count_q);
+      host_csr_req_i.sel == CSR_EVAL_COUNT |-> csr_host_rdata_o == csr_eval_count_q);
   a_read_reliable_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_csr_req_i.sel == CSR_RELIABLE_COUNT |-> csr_host_rdata_o == reliable_count_q);
+      host_csr_req_i.sel == CSR_RELIABLE_COUNT |-> csr_host_rdata_o == csr_reliable_count_q);
   a_read_irq_enable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_csr_req_i.sel == CSR_IRQ_ENABLE |-> csr_host_rdata_o == WORD_W'(irq_enable_q));
+      host_csr_req_i.sel == CSR_IRQ_ENABLE |-> csr_host_rdata_o == WORD_W'(csr_irq_enable_q));
   a_read_fifo_thresh :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      host_csr_req_i.sel == CSR_FIFO_THRESH |-> csr_host_rdata_o == WORD_W'(fifo_thresh_q));
+      host_csr_req_i.sel == CSR_FIFO_THRESH |-> csr_host_rdata_o == WORD_W'(csr_fifo_thresh_q));
   a_read_irq_status :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_csr_req_i.sel == CSR_IRQ_STATUS |-> csr_host_rdata_o == WORD_W'({
-      (fifo_thresh_q != '0) && (fifo_csr_level_i >= fifo_thresh_q), irq_error_q, irq_done_q
+      (csr_fifo_thresh_q != '0) && (fifo_csr_level_i >= csr_fifo_thresh_q), csr_irq_error_q,
+      csr_irq_done_q
   }));
   a_read_challenge :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

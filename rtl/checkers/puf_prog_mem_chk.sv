@@ -15,9 +15,9 @@ module puf_prog_mem_chk
     input logic          [$clog2(PROG_DEPTH)-1:0] seq_prog_addr_i,
     input logic          [            WORD_W-1:0] prog_seq_rdata_o,
     // Internal signals of puf_prog_mem
-    input logic                                   ram_wr_en,
-    input logic                                   ram_rd_en,
-    input logic          [$clog2(PROG_DEPTH)-1:0] ram_rd_addr
+    input logic                                   prog_ram_wr_en,
+    input logic                                   prog_ram_rd_en,
+    input logic          [$clog2(PROG_DEPTH)-1:0] prog_ram_rd_addr
 );
 
   localparam int unsigned PC_W = $clog2(PROG_DEPTH);
@@ -35,11 +35,11 @@ module puf_prog_mem_chk
       chk_exp_rdata_q <= '0;
       chk_exp_valid_q <= 1'b1;
     end else begin
-      if (ram_rd_en) begin
-        chk_exp_rdata_q <= chk_shadow_q[ram_rd_addr];
-        chk_exp_valid_q <= chk_shadow_valid_q[ram_rd_addr];
+      if (prog_ram_rd_en) begin
+        chk_exp_rdata_q <= chk_shadow_q[prog_ram_rd_addr];
+        chk_exp_valid_q <= chk_shadow_valid_q[prog_ram_rd_addr];
       end
-      if (ram_wr_en) begin
+      if (prog_ram_wr_en) begin
         chk_shadow_q[host_prog_req_i.addr[PC_W-1:0]] <= host_prog_req_i.wdata;
         chk_shadow_valid_q[host_prog_req_i.addr[PC_W-1:0]] <= 1'b1;
       end
@@ -51,21 +51,21 @@ module puf_prog_mem_chk
   /* verilator lint_off SYNCASYNCNET */
 
   a_no_host_write_while_seq_owns :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(ram_wr_en && seq_prog_sel_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(prog_ram_wr_en && seq_prog_sel_i));
   a_no_host_read_while_seq_owns :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(host_prog_req_i.rd && seq_prog_sel_i));
   a_host_addr_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       host_prog_req_i.wr || host_prog_req_i.rd |-> 32'(host_prog_req_i.addr) < PROG_DEPTH);
   a_write_from_host :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ram_wr_en == host_prog_req_i.wr);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prog_ram_wr_en == host_prog_req_i.wr);
   a_seq_owns_read_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      seq_prog_sel_i |-> (ram_rd_en == seq_prog_rd_i) && (ram_rd_addr == seq_prog_addr_i));
+      seq_prog_sel_i |-> (prog_ram_rd_en == seq_prog_rd_i) && (prog_ram_rd_addr == seq_prog_addr_i));
   a_host_owns_read_port :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !seq_prog_sel_i |-> (ram_rd_en == host_prog_req_i.rd) &&
-      (ram_rd_addr == host_prog_req_i.addr[PC_W-1:0]));
+      !seq_prog_sel_i |-> (prog_ram_rd_en == host_prog_req_i.rd) &&
+      (prog_ram_rd_addr == host_prog_req_i.addr[PC_W-1:0]));
   a_outputs_equal :
   assert property (@(posedge clk_i) disable iff (!rst_ni) prog_host_rdata_o == prog_seq_rdata_o);
   a_read_data :

@@ -30,8 +30,8 @@ module puf_sequencer_chk
     input logic                                     asm_seq_push_ready_i,
     input logic                                     asm_seq_push_overflow_i,
     input logic                                     seq_all_zeroize_o,
-    input logic                                     running_q,
-    input logic            [$clog2(PROG_DEPTH)-1:0] pc_q
+    input logic                                     seq_running_q,
+    input logic            [$clog2(PROG_DEPTH)-1:0] seq_pc_q
 );
 
   logic run_end;
@@ -42,9 +42,9 @@ module puf_sequencer_chk
   a_end_one_strobe :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(seq_csr_done_o && seq_csr_error_o));
   a_end_while_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) run_end |-> running_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_end |-> seq_running_q);
   a_end_stops :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) run_end |=> !running_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) run_end |=> !seq_running_q);
 
   // Zeroize: a flop high in exactly the cycle after a run end.
   a_zeroize_after_end :
@@ -55,27 +55,27 @@ module puf_sequencer_chk
   // RUNNING rises only at a START acceptance edge; START clears the status.
   a_running_needs_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !running_q && !csr_seq_start_i |=> !running_q);
+                   !seq_running_q && !csr_seq_start_i |=> !seq_running_q);
   a_start_clears :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !running_q && csr_seq_start_i |=> running_q && (pc_q == '0) &&
+                   !seq_running_q && csr_seq_start_i |=> seq_running_q && (seq_pc_q == '0) &&
                    (seq_csr_status_o.err_code == ERR_NONE) && (seq_csr_status_o.err_pc == '0));
   a_status_mirror :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (seq_csr_status_o.running == running_q) &&
-                   (seq_csr_status_o.pc == PC_FIELD_W'(pc_q)));
+                   (seq_csr_status_o.running == seq_running_q) &&
+                   (seq_csr_status_o.pc == PC_FIELD_W'(seq_pc_q)));
 
   // The error code and PC hold from the run end until the next START.
   a_err_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !running_q && !csr_seq_start_i |=> $stable(
+                   !seq_running_q && !csr_seq_start_i |=> $stable(
       seq_csr_status_o.err_code
   ) && $stable(
       seq_csr_status_o.err_pc
   ));
   a_err_none_while_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   running_q |-> seq_csr_status_o.err_code == ERR_NONE);
+                   seq_running_q |-> seq_csr_status_o.err_code == ERR_NONE);
   a_done_no_code :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    seq_csr_done_o |=> seq_csr_status_o.err_code == ERR_NONE);
@@ -84,11 +84,11 @@ module puf_sequencer_chk
                    seq_csr_error_o |=> seq_csr_status_o.err_code != ERR_NONE);
   a_abort_wins :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   running_q && csr_seq_abort_i |=> seq_csr_status_o.err_code == ERR_ABORTED);
+                   seq_running_q && csr_seq_abort_i |=> seq_csr_status_o.err_code == ERR_ABORTED);
   a_abort_pc :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   running_q && csr_seq_abort_i |=> seq_csr_status_o.err_pc == $past(
-      PC_FIELD_W'(pc_q)
+                   seq_running_q && csr_seq_abort_i |=> seq_csr_status_o.err_pc == $past(
+      PC_FIELD_W'(seq_pc_q)
   ));
 
   // PC and ERR_PC ranges (ERR_PC = PROG_DEPTH for PC_OVERFLOW).
@@ -106,20 +106,20 @@ module puf_sequencer_chk
   // The sequencer owns the program read port while running and at START.
   a_prog_sel :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   seq_prog_sel_o == (running_q || csr_seq_start_i));
+                   seq_prog_sel_o == (seq_running_q || csr_seq_start_i));
   a_prog_start_word0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !running_q && csr_seq_start_i |-> seq_prog_rd_o && (seq_prog_addr_o == '0));
+                   !seq_running_q && csr_seq_start_i |-> seq_prog_rd_o && (seq_prog_addr_o == '0));
   a_prog_addr_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   running_q && !seq_prog_rd_o |-> seq_prog_addr_o == pc_q);
+                   seq_running_q && !seq_prog_rd_o |-> seq_prog_addr_o == seq_pc_q);
 
   // Stage-op handshake: offered only while running, held with a stable op
   // until it transfers or the run ends (an op that fails its checks is
   // withdrawn in the cycle its error is raised), never transferred in a
   // run-end cycle.
   a_stage_valid_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_stage_op_valid_o |-> running_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_stage_op_valid_o |-> seq_running_q);
   a_stage_valid_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    seq_stage_op_valid_o && !stage_seq_op_ready_i && !run_end |=>
@@ -143,7 +143,7 @@ module puf_sequencer_chk
   // while pushing ends the run.
   a_push_valid_running :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   seq_asm_push_valid_o |-> running_q && stage_seq_idle_i);
+                   seq_asm_push_valid_o |-> seq_running_q && stage_seq_idle_i);
   a_push_valid_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    seq_asm_push_valid_o && !asm_seq_push_ready_i && !run_end |=>
@@ -160,7 +160,7 @@ module puf_sequencer_chk
   a_loads_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    seq_lfsr_poly_load_o || seq_lfsr_seed_load_o || seq_mix_clear_o |->
-                   running_q && stage_seq_idle_i && !csr_seq_abort_i);
+                   seq_running_q && stage_seq_idle_i && !csr_seq_abort_i);
   a_load_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !(seq_lfsr_poly_load_o && seq_lfsr_seed_load_o));
@@ -175,14 +175,14 @@ module puf_sequencer_chk
   ));
   a_cfg_stable_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !running_q && !csr_seq_start_i |=> $stable(
+                   !seq_running_q && !csr_seq_start_i |=> $stable(
       seq_tlri_cfg_o
   ) && $stable(
       seq_puf_delay_sel_o
   ));
   a_cfg_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !running_q && csr_seq_start_i |=> !seq_puf_delay_sel_o &&
+                   !seq_running_q && csr_seq_start_i |=> !seq_puf_delay_sel_o &&
                    (seq_tlri_cfg_o.mode == VOTE_OFF) && !seq_tlri_cfg_o.early_exit &&
                    (seq_tlri_cfg_o.count == VOTE_CNT_W'(1)));
   a_vote_count_odd :

@@ -1,7 +1,7 @@
 --top-module tb_host
 --timescale 1ns/1ps
-+define+HOST_EVAL_COUNT_PATH=tb_host.dut.u_csr.eval_count_q
-+define+HOST_RELIABLE_COUNT_PATH=tb_host.dut.u_csr.reliable_count_q
++define+HOST_EVAL_COUNT_PATH=tb_host.dut.u_csr.csr_eval_count_q
++define+HOST_RELIABLE_COUNT_PATH=tb_host.dut.u_csr.csr_reliable_count_q
 -GN_STAGES=36
 -GEVAL_CYCLES=15
 -GMAX_VOTES=1023
