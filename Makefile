@@ -7,7 +7,7 @@ CHK_SRC := $(shell cat $(CHK_F) 2>/dev/null)
 SV_ALL := $(RTL_SRC) $(CHK_SRC) $(shell find tests/tb -name '*.sv' | sort)
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-doc test elab model-test reliability clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-doc test elab model-test reliability pnr clean
 
 all: lint test elab
 
@@ -58,6 +58,11 @@ model-test:
 # The model's reliability measurement on the larger sample (minutes).
 reliability:
 	$(MAKE) -C tests/model reliability-large
+
+# OpenROAD flow on ASAP7 (outside CI): results, logs and reports in build/pnr.
+pnr:
+	mkdir -p build/pnr
+	cd build/pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk
 
 elab:
 	yosys -q -l build/elab.log -c flow/elab.tcl
