@@ -419,6 +419,32 @@ module tb_top
     start_edge = rsp.accept_cycle;
   endtask
 
+  // Host back-pressure (specification section 8): the host does not pop until
+  // the FIFO is full of committed words. The engine may still fill its partial
+  // word, then must stop launching until the host pops.
+  int unsigned stall_seen;
+  task automatic hold_full_fifo_b(output bit running);
+    bit [31:0] status;
+    int unsigned launches;
+    running = 1'b1;
+    forever begin
+      reg_read_b(ADR_STATUS, status);
+      running = status[0];
+      if (!running || status[31:24] == RESP_FIFO_DEPTH) break;
+      repeat (32) @(posedge clk);
+    end
+    if (!running) return;
+    // Room for the 31 bits of a partial word, every bit with its votes.
+    repeat (32 * MAX_VOTES * (EVAL_CYCLES + 4) + 64) @(posedge clk);
+    launches = u_macro.launch_count;
+    repeat (8 * (EVAL_CYCLES + 4)) @(posedge clk);
+    reg_read_b(ADR_STATUS, status);
+    if (!status[0]) fail("run ended while the FIFO was full of committed words");
+    if (u_macro.launch_count != launches) fail("launch while the FIFO was full");
+    if (status[31:24] != RESP_FIFO_DEPTH) fail("FIFO level changed without a pop");
+    stall_seen++;
+  endtask
+
   // Serves the FIFO until the run ends, or until the macro has seen
   // stop_launch launches.
   task automatic serve_run_b(input int stop_launch);
@@ -426,6 +452,7 @@ module tb_top
     longint limit;
     limit   = cycle_q + 64 * longint'(model_evals + 16) * (EVAL_CYCLES + 8) + 20_000;
     running = 1'b1;
+    if (cur.late_drain) hold_full_fifo_b(running);
     while (running) begin
       if (stop_launch >= 0 && u_macro.launch_count >= stop_launch) return;
       if (cur.irq_drain) begin
@@ -797,6 +824,32 @@ module tb_top
       u_wb.gap_max = rand_below(4);
       do_run(cfg);
     end
+  endtask
+
+  // The FIFO fills with committed words while a later STAGE2 still has bits
+  // to give: the engine stalls before the launch of the bit that would write
+  // a word, and resumes when the host pops; the response matches the model.
+  task automatic test_backpressure();
+    tb_run_cfg   cfg;
+    int unsigned bits;
+    bits = 32 * RESP_FIFO_DEPTH;
+    stall_seen = 0;
+    cfg = new_cfg("backpressure");
+    cfg.prog = '{
+        enc_poly(),
+        enc_seed(),
+        enc_dsel(12),
+        enc_vote(VOTE_UNRELIABLE, 1'b1, (MAX_VOTES >= 3) ? 3 : 1),
+        enc_stage1(),
+        enc_stage2(bits),
+        enc_push(),
+        enc_stage2(bits - 40),
+        enc_push(),
+        enc_halt()
+    };
+    cfg.late_drain = 1'b1;
+    do_run(cfg);
+    if (stall_seen != 1) fail("the full-FIFO stall was not reached");
   endtask
 
   // Slowest legal macro timing: launch-to-launch period and the 1,040-cycle
@@ -1377,6 +1430,7 @@ module tb_top
       "main": test_main();
       "random": test_random();
       "measure": test_measure();
+      "backpressure": test_backpressure();
       "regs": test_regs();
       "bad_seed": test_bad_seed();
       "bad_poly": test_bad_poly();

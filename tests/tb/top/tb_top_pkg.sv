@@ -156,6 +156,7 @@ package tb_top_pkg;
     bit slowest = 1'b0;
     bit toggle = 1'b0;
     bit irq_drain = 1'b0;
+    bit late_drain = 1'b0;  // host lets the FIFO fill before it pops
     bit [2:0] irq_enable = 3'b011;
     int unsigned fifo_thresh = 0;
     int exp_err = -1;
