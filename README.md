@@ -58,10 +58,12 @@ Everything below was run by `bash .ci/run` (`make lint`, `make test`,
   programs with errors and macro faults); galois confirms the four test
   polynomials are primitive.
 - Unit benches (eval_ctrl, host, sequencer, stage_ctrl, lfsr_mixer, tlri,
-  resp: 93 runs) and the top-level bench (65 runs at N_STAGES 64, 32, 128 and
+  resp: 93 runs) and the top-level bench (67 runs at N_STAGES 64, 32, 128 and
   36): main path in every vote mode, random programs, bad input, macro
   timeout and stuck done, abort, reset mid-run and during stage 2, every
-  stage-1 bit unreliable, r1..r3 toggling at the synchronizer edge. Every
+  stage-1 bit unreliable, r1..r3 toggling at the synchronizer edge, host
+  back-pressure (a FIFO full of committed words stops the engine until the
+  host pops). Every
   applied challenge, popped word, error code and counter is checked against
   the C model under the same noise stream.
 
@@ -102,5 +104,10 @@ count found moves widely) and met on the larger sample of `make reliability`
 - Verilator 5.052 mis-evaluated a per-bit generate form of the Galois shift in
   the LFSR checker at N_STAGES 36 (the RTL's own value was right); the checker
   now states the shift as a vector expression.
+- A mutation probe (14 one-line faults planted by hand on copies of the RTL,
+  deliberate test bugs, not part of CI) was run against the unit and top
+  benches: 13 were caught. The survivor drops the address compare of the
+  PROG-read stall in `puf_host_if`; it differs only for a master that changes
+  a stalled request, which Wishbone B4 forbids, so no bench drives it.
 - EVAL_COUNT counts an evaluation that completes in the cycle an abort ends the
   run (specification section 11.2), though the datapath drops its result.
