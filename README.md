@@ -106,7 +106,9 @@ count found moves widely) and met on the larger sample of `make reliability`
   now states the shift as a vector expression.
 - A mutation probe (14 one-line faults planted by hand on copies of the RTL,
   deliberate test bugs, not part of CI) was run against the unit and top
-  benches: 13 were caught. The survivor drops the address compare of the
+  benches: 13 were caught, and the nine first caught by a bound checker were
+  caught again by the benches' own checks with the checkers detached. The
+  survivor drops the address compare of the
   PROG-read stall in `puf_host_if`; it differs only for a master that changes
   a stalled request, which Wishbone B4 forbids, so no bench drives it.
 - EVAL_COUNT counts an evaluation that completes in the cycle an abort ends the
