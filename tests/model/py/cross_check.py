@@ -15,7 +15,7 @@ import puf_ref
 
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 BUILD = ROOT / "build" / "model"
-POLYS = {}  # n -> taps g(0..n-1) as an integer, from tests/cases/polynomials.txt
+POLYS = {}  # n -> taps g(0..n-1): the first line for n in tests/cases/polynomials.txt
 
 
 def load_polys():
@@ -23,7 +23,7 @@ def load_polys():
         line = line.split("#")[0].strip()
         if line:
             n, hex_taps = line.split()
-            POLYS[int(n)] = int(hex_taps, 16)
+            POLYS.setdefault(int(n), int(hex_taps, 16))
 
 
 def build_lib():
