@@ -55,10 +55,11 @@ Everything below was run by `bash .ci/run` (`make lint`, `make test`,
 - C reference model (`tests/model/`): the paper's 4-bit example of Section 4.1
   reproduced value for value, every vote mode and error case; NumPy rewrite
   agreeing with it on 400 cases (N_STAGES 32, 36, 64, 128, every mode, random
-  programs with errors and macro faults); galois confirms the four test
-  polynomials are primitive.
+  programs with errors and macro faults); galois confirms that every
+  polynomial the benches and the model self-test use is primitive.
 - Unit benches (eval_ctrl, host, sequencer, stage_ctrl, lfsr_mixer, tlri,
-  resp: 93 runs) and the top-level bench (67 runs at N_STAGES 64, 32, 128 and
+  resp, and sync_2ff for the product synchronizer cell, which the other
+  benches replace by its simulation model: 95 runs) and the top-level bench (67 runs at N_STAGES 64, 32, 128 and
   36): main path in every vote mode, random programs, bad input, macro
   timeout and stuck done, abort, reset mid-run and during stage 2, every
   stage-1 bit unreliable, r1..r3 toggling at the synchronizer edge, host
