@@ -7,7 +7,7 @@ CHK_SRC := $(shell cat $(CHK_F) 2>/dev/null)
 SV_ALL := $(RTL_SRC) $(CHK_SRC) $(shell find tests/tb -name '*.sv' | sort)
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-doc test elab model-test reliability pnr clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-doc test elab model-test reliability pnr gate clean
 
 all: lint test elab
 
@@ -63,6 +63,16 @@ reliability:
 pnr:
 	mkdir -p build/pnr
 	cd build/pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/config.mk
+
+# After make pnr: the synthesized netlist in Icarus from unknown flop values
+# leaves reset with every control output known and answers an ID read.
+PNR_RESULTS := build/pnr/results/asap7/sojourn_puf/base
+ASAP7_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+gate:
+	iverilog -g2012 -o build/gate.vvp tests/tb/gate/tb_gate_reset.sv $(PNR_RESULTS)/1_2_yosys.v \
+	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v
+	vvp -n build/gate.vvp | tee build/gate.log
+	grep -q "TEST PASSED" build/gate.log
 
 elab:
 	yosys -q -l build/elab.log -c flow/elab.tcl
