@@ -15,3 +15,6 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.6
+# Hold repair aims 20 ps above zero: the first run left a flop's own enable
+# loop (u_host_if) at -1.41 ps hold at the fast corner with a zero margin.
+export HOLD_SLACK_MARGIN = 20

@@ -79,6 +79,8 @@ Everything below was run by `bash .ci/run` (`make lint`, `make test`,
 | GSAC: mean response flip probability, flip counts 2..64, 100 challenges each | 0.4898, worst 0.457 at 64 bits | within 0.05 of 0.5 | `make test` (model measure) |
 | evaluations of ALL (TLRI) over PURE at 95 % final reliability, delay 12, early exit / without | 0.46 / 0.52 (384 response pairs) | under 0.35 | `make test` (model measure) |
 | the same on 3,072 response pairs | 0.254 / 0.324 | under 0.35 | `make reliability` |
+| setup worst slack at 400 MHz, WC corner, after routing | +418.7 ps | >= 0 | `make pnr` (one run) |
+| hold worst slack, BC corner, after routing | -1.41 ps | >= 0 | `make pnr` (one run, before the hold margin setting) |
 
 The ratio target is missed on the small sample that `make test` uses (its
 standard error is about 0.8 % at the 95 % threshold, so the smallest vote
@@ -95,9 +97,17 @@ count found moves widely) and met on the larger sample of `make reliability`
   a bit as reliable, so for a stage-1 bit whose delay difference is near D the
   reliable or unreliable decision itself varies from run to run, and with it
   the feedback and the collector.
-- Not built yet: the coverage, formal (SymbiYosys) and mutant CI targets, and
-  `make pnr` (OpenROAD on ASAP7; `flow/` holds the SDC and settings, never
-  run). 400 MHz is therefore not shown.
+- Not built yet: the coverage, formal (SymbiYosys) and mutant CI targets.
+- `make pnr` (OpenROAD on ASAP7, 400 MHz, delays on all ports, WC and BC
+  corners; outside CI) was run once: 11,461 cells after synthesis, design area
+  1,686 um^2, every net routed with 0 router DRC violations, WC setup worst
+  slack +418.7 ps (no negative setup slack), but BC hold worst slack -1.41 ps
+  on one path (`u_host_if.host_prog_pending_addr_q[0]` through its own
+  enable). `flow/config.mk` now sets a 20 ps hold repair margin; that setting
+  has not yet been through a completed run. `make gate` (the synthesized
+  netlist in Icarus from unknown state: every control output known after
+  reset, ID read correct) passed on that run's netlist. The routed netlist has
+  not been simulated.
 - Timing risk, not measured: CTRL.ABORT reaches the sequencer combinationally
   from the Wishbone inputs in its acceptance cycle (specification section
   7.3) and gates the stage-op and PUSH handshakes, so a path runs from
