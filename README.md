@@ -26,10 +26,13 @@ The specification is [doc/spec.rst](doc/spec.rst).
 
     bash .ci/run
 
-It installs the Python packages it needs (numpy, galois 0.4.12), then runs:
+It installs the Python packages it needs (numpy, galois 0.4.12, docutils),
+then runs:
 
 - `make lint`: Verilator `-Wall` and slang over the RTL (and with the
-  checkers), Verible's format check over every SystemVerilog file.
+  checkers) at the default, largest and smallest parameters, Verible's format
+  check over every SystemVerilog file, and the specification built as
+  reStructuredText without a warning.
 - `make test`: the C model self-test and measurements, the galois check, the
   NumPy cross-check, and every unit and top-level bench
   (`python3 tests/run_benches.py [filter]`).
@@ -37,8 +40,12 @@ It installs the Python packages it needs (numpy, galois 0.4.12), then runs:
   128 and fails on a latch, a combinational loop, an undriven or a multiply
   driven net.
 
+Outside CI: `make reliability` (the model's reliability measurement on a
+larger sample, minutes), `make pnr` (OpenROAD flow, `$FLOW_HOME`, results in
+build/pnr) and `make gate` (after `make pnr`, Icarus).
+
 Tools used where the machine image puts them: Verilator 5.052, slang, Verible,
-Yosys with read_slang, gcc, python3.
+Yosys with read_slang, gcc, python3, Icarus and OpenROAD-flow-scripts.
 
 ## What works
 
