@@ -29,8 +29,9 @@ The specification is [doc/spec.rst](doc/spec.rst).
 It installs the Python packages it needs (numpy, galois 0.4.12, docutils),
 then runs:
 
-- `make lint`: Verilator `-Wall` and slang over the RTL (and with the
-  checkers) at the default, largest and smallest parameters, Verible's format
+- `make lint`: Verilator `-Wall` over the RTL, alone and with the checkers,
+  at the default, largest and smallest parameters; slang over both at the
+  default parameters; Verible's format
   check over every SystemVerilog file, and the specification built as
   reStructuredText without a warning.
 - `make test`: the C model self-test and measurements, the galois check, the
