@@ -15,6 +15,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.6
-# Hold repair aims 20 ps above zero: the first run left a flop's own enable
-# loop (u_host_if) at -1.41 ps hold at the fast corner with a zero margin.
-export HOLD_SLACK_MARGIN = 20
+# Hold repair aims 5 ps above zero: with no margin one flop's own enable loop
+# (u_host_if) ended at -1.41 ps hold at the fast corner after routing; a 20 ps
+# margin made clock tree synthesis stop at its buffer limit.
+export HOLD_SLACK_MARGIN = 5

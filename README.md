@@ -111,8 +111,11 @@ count found moves widely) and met on the larger sample of `make reliability`
   1,686 um^2, every net routed with 0 router DRC violations, WC setup worst
   slack +418.7 ps (no negative setup slack), but BC hold worst slack -1.41 ps
   on one path (`u_host_if.host_prog_pending_addr_q[0]` through its own
-  enable). `flow/config.mk` now sets a 20 ps hold repair margin; that setting
-  has not yet been through a completed run. `make gate` (the synthesized
+  enable). A second run with a 20 ps hold repair margin stopped in clock tree
+  synthesis at the resizer's buffer limit (hold on
+  `u_eval_ctrl.eval_rtz_done_q` still -9.6 ps after 2,477 buffers).
+  `flow/config.mk` now sets a 5 ps margin, which has not been through a
+  completed run. `make gate` (the synthesized
   netlist in Icarus from unknown state: every control output known after
   reset, ID read correct) passed on that run's netlist. The routed netlist has
   not been simulated.
