@@ -112,8 +112,9 @@ count found moves widely) and met on the larger sample of `make reliability`
   slack +418.7 ps (no negative setup slack), but BC hold worst slack -1.41 ps
   on one path (`u_host_if.host_prog_pending_addr_q[0]` through its own
   enable). A second run with a 20 ps hold repair margin stopped in clock tree
-  synthesis at the resizer's buffer limit (hold on
-  `u_eval_ctrl.eval_rtz_done_q` still -9.6 ps after 2,477 buffers).
+  synthesis at the resizer's buffer limit (1,787 endpoints inside the margin;
+  after 2,477 hold buffers the repair still reported a hold WNS of -9.6 ps at
+  `u_eval_ctrl.eval_rtz_done_q`).
   `flow/config.mk` now sets a 5 ps margin, which has not been through a
   completed run. `make gate` (the synthesized
   netlist in Icarus from unknown state: every control output known after
