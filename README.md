@@ -87,8 +87,8 @@ Everything below was run by `bash .ci/run` (`make lint`, `make test`,
 | GSAC: mean response flip probability, flip counts 2..64, 100 challenges each | 0.4898, worst 0.457 at 64 bits | within 0.05 of 0.5 | `make test` (model measure) |
 | evaluations of ALL (TLRI) over PURE at 95 % final reliability, delay 12, early exit / without | 0.46 / 0.52 (384 response pairs) | under 0.35 | `make test` (model measure) |
 | the same on 3,072 response pairs | 0.254 / 0.324 | under 0.35 | `make reliability` |
-| setup worst slack at 400 MHz, WC corner, after routing | +418.7 ps | >= 0 | `make pnr` (one run) |
-| hold worst slack, BC corner, after routing | -1.41 ps | >= 0 | `make pnr` (one run, before the hold margin setting) |
+| setup worst slack at 400 MHz, WC corner, after routing | +417.0 ps | >= 0 | `make pnr` (run 3) |
+| hold worst slack, BC corner, after routing | -0.04 ps (one path) | >= 0 | `make pnr` (run 3) |
 
 The ratio target is missed on the small sample that `make test` uses (its
 standard error is about 0.8 % at the 95 % threshold, so the smallest vote
@@ -107,23 +107,24 @@ count found moves widely) and met on the larger sample of `make reliability`
   the feedback and the collector.
 - Not built yet: the coverage, formal (SymbiYosys) and mutant CI targets.
 - `make pnr` (OpenROAD on ASAP7, 400 MHz, delays on all ports, WC and BC
-  corners; outside CI) was run once: 11,461 cells after synthesis, design area
-  1,686 um^2, every net routed with 0 router DRC violations, WC setup worst
-  slack +418.7 ps (no negative setup slack), but BC hold worst slack -1.41 ps
-  on one path (`u_host_if.host_prog_pending_addr_q[0]` through its own
-  enable). A second run with a 20 ps hold repair margin stopped in clock tree
+  corners; outside CI) misses the hold target by a hair after three runs.
+  Each run routed every net with 0 router DRC violations. Run 1 (no hold
+  margin): 11,461 cells after synthesis, 1,686 um^2, WC setup worst slack
+  +418.7 ps, BC hold -1.41 ps on one path (`u_host_if` pending-address flop
+  through its own enable). Run 2 (20 ps margin) stopped in clock tree
   synthesis at the resizer's buffer limit (1,787 endpoints inside the margin;
-  after 2,477 hold buffers the repair still reported a hold WNS of -9.6 ps at
-  `u_eval_ctrl.eval_rtz_done_q`).
-  `flow/config.mk` now sets a 5 ps margin, which has not been through a
-  completed run. `make gate` (the synthesized
-  netlist in Icarus from unknown state: every control output known after
-  reset, ID read correct) passed on that run's netlist. The routed netlist has
-  not been simulated.
-- Timing risk, not measured: CTRL.ABORT reaches the sequencer combinationally
-  from the Wishbone inputs in its acceptance cycle (specification section
-  7.3) and gates the stage-op and PUSH handshakes, so a path runs from
-  `wb_dat_i` into datapath flop enables.
+  after 2,477 hold buffers it still reported a hold WNS of -9.6 ps at
+  `u_eval_ctrl.eval_rtz_done_q`). Run 3 (5 ps margin, the setting in
+  `flow/config.mk`): 1,787 um^2, WC setup +417.0 ps, best BC hold -0.04 ps on
+  one path (`u_lfsr` state bit 60 to `u_mixer` challenge bit 60). `make gate`
+  (the synthesized netlist in Icarus from unknown state: every control output
+  known after reset, ID read correct) passed; the routed netlist has not been
+  simulated.
+- CTRL.ABORT reaches the sequencer combinationally from the Wishbone inputs
+  in its acceptance cycle (specification section 7.3) and gates the stage-op
+  and PUSH handshakes, so a path runs from `wb_dat_i` into datapath flop
+  enables; the layout runs met setup with it (30 % input delay), but it is the
+  kind of path a faster clock would expose.
 - Verilator 5.052 mis-evaluated a per-bit generate form of the Galois shift in
   the LFSR checker at N_STAGES 36 (the RTL's own value was right); the checker
   now states the shift as a vector expression.
