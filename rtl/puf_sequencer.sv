@@ -212,19 +212,17 @@ module puf_sequencer
   assign seq_exec_cycle         = seq_fetch_live & ~seq_op_is_stage & stage_seq_idle_i;
   assign seq_stage_try          = seq_fetch_live & seq_op_is_stage & stage_seq_op_ready_i;
 
+  // Code of a failing stage op, in the priority of specification section 7:
+  // field checks first, then taps, then Q, then the STAGE1-since-SEED rule.
   always_comb begin
-    seq_stage_err      = 1'b1;
-    seq_stage_err_code = ERR_ILLEGAL_OP;
     if (seq_op_illegal) begin
       seq_stage_err_code = ERR_ILLEGAL_OP;
     end else if (seq_op_is_stage1 && lfsr_seq_taps_zero_i) begin
       seq_stage_err_code = ERR_ZERO_POLY;
     end else if (seq_op_is_stage1 && lfsr_seq_state_zero_i) begin
       seq_stage_err_code = ERR_ZERO_SEED;
-    end else if (seq_op_is_stage2 && !seq_stage1_seen_q) begin
-      seq_stage_err_code = ERR_SEQUENCE;
     end else begin
-      seq_stage_err = 1'b0;
+      seq_stage_err_code = ERR_SEQUENCE;
     end
   end
 
@@ -236,6 +234,7 @@ module puf_sequencer
   // the run goes on.
   assign seq_stage_fixed_err = seq_op_illegal | (seq_op_is_stage1 & lfsr_seq_taps_zero_i) |
       (seq_op_is_stage2 & ~seq_stage1_seen_q);
+  assign seq_stage_err = seq_stage_fixed_err | (seq_op_is_stage1 & lfsr_seq_state_zero_i);
   assign seq_stage_op_valid_o = seq_fetch_live & seq_op_is_stage & ~seq_run_end_other &
       ~seq_stage_fixed_err & ~(stage_seq_op_ready_i & seq_op_is_stage1 & lfsr_seq_state_zero_i);
   assign seq_stage_op_o.stage2 = seq_op_is_stage2;
