@@ -14,7 +14,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "sim"
 # Companion blocks whose benches live in tests/tb/<block>/.
-COMPANIONS = ("health", "keygen")
+COMPANIONS = ("health", "keygen", "selftest", "link", "auth", "system")
 RUN_TIMEOUT_S = 600
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
