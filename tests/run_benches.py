@@ -94,7 +94,7 @@ def main():
         print("no bench matched")
         print("0 passed, 1 failed")
         return 1
-    workers = max(1, (os.cpu_count() or 2) // 2)
+    workers = int(os.environ.get("BENCH_JOBS", 0)) or max(1, (os.cpu_count() or 2) // 2)
     variants = sorted({(n, f, v) for n, f, v, _, _ in jobs}, key=lambda x: (x[0], x[2]))
     with cf.ThreadPoolExecutor(workers) as pool:
         built = dict(zip([(n, v) for n, _, v in variants],
