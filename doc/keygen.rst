@@ -72,8 +72,9 @@ name            formula              at 5       meaning
 W_BITS          255 x REP_LEN        1,275      response bits used
 RESP_WORDS      8 x REP_LEN          40         response words taken (256 x REP_LEN bits)
 HELPER_WORDS    RESP_WORDS + 3       43         helper buffer words (header, helper, check)
-SHA_BLOCKS      (REP_LEN + 1) / 2    3          SHA-256 blocks per message
-MSG_BITS        32 + 256 x REP_LEN   1,312      message length before padding
+MID_BLOCKS      (REP_LEN - 1) / 2    2          whole 512-bit blocks of w hashed into the midstate
+SHA_BLOCKS      MID_BLOCKS + 1       3          SHA-256 blocks of the check message M_C
+MSG_BITS        32 x (RESP_WORDS+1)  1,312      length of M_C and of M_K before padding
 ==============  ===================  =========  =========================================
 
 Fixed constants: t = 8 (``KG_T``), n = 255, k = 191, 64 parity bits, the
@@ -103,7 +104,8 @@ irq_o          out    1       from a flop (section 13)
 resp_valid_i   in     1       response stream: committed words in order, bit 0 first
 resp_ready_o   out    1       high in every cycle of the response phase (section 10)
 resp_data_i    in     32
-resp_last_i    in     1       not used: the command takes RESP_WORDS words (section 10.4)
+resp_last_i    in     1       last word of a committed group; the command's last word must
+                              carry it (section 10.4, error FRAMING)
 rng_valid_i    in     1       rng stream: 32 random bits per transfer
 rng_ready_o    out    1       high in every cycle of the rng phase
 rng_data_i     in     32
@@ -211,29 +213,110 @@ swapped.
 ================  ======================================================================
 message           bytes
 ================  ======================================================================
-check, M_C        0x01, 0x01 (format version), REP_LEN, 0x00, then the w bytes
-key, M_K          0x02, KEY_ID[23:16], KEY_ID[15:8], KEY_ID[7:0], then the w bytes
+check, M_C        the w bytes, then 0x01, 0x01 (format version), REP_LEN, 0x00
+key, M_K          the w bytes, then 0x02, KEY_ID[23:16], KEY_ID[15:8], KEY_ID[7:0]
 ================  ======================================================================
 
-Both messages are MSG_BITS = 32 + 256 x REP_LEN bits long and padded per FIPS
-180-4: a 1 bit (byte 0x80), zero bytes, the 64-bit big-endian bit length;
-SHA_BLOCKS blocks in all. As 32-bit message words (big-endian) of the padded
-message, q = 0 .. 16 x SHA_BLOCKS - 1:
+The four bytes after w are the *suffix*; its first byte is the message's
+domain byte (0x01 check, 0x02 key). Both messages are MSG_BITS = 32 x
+(RESP_WORDS + 1) bits long and padded per FIPS 180-4: a 1 bit (byte 0x80),
+zero bytes, the 64-bit big-endian bit length; SHA_BLOCKS blocks each. As 32-bit
+message words (big-endian) of the padded message, q = 0 .. 16 x SHA_BLOCKS - 1:
 
 ======================================  ==============================================
 word q                                  value
 ======================================  ==============================================
-0                                       the prefix: 0x0101_0500 (M_C at the default),
+0 .. RESP_WORDS-1                       byte swap of w word q
+RESP_WORDS                              the suffix: 0x0101_0500 (M_C at the default),
                                         {0x02, KEY_ID} (M_K)
-1 .. RESP_WORDS                         byte swap of w word q-1
 RESP_WORDS+1                            0x8000_0000
 RESP_WORDS+2 .. 16 SHA_BLOCKS - 2       0
 16 SHA_BLOCKS - 1                       MSG_BITS (0x0000_0520 at the default)
 ======================================  ==============================================
 
+RESP_WORDS = 8 x REP_LEN = 16 x MID_BLOCKS + 8, so:
+
+::
+
+   block:     0 .. MID_BLOCKS-1                 MID_BLOCKS (final block, words 0 .. 15)
+            +-------------------------------+  +-------+------+------+--------+------+
+   M_C      | w words 0 .. 16 MID_BLOCKS-1  |  | last 8| 0101 | 8000 | 5 x 0  | len  |
+            | (identical in M_C and M_K)    |  | w wds | RL00 | 0000 |        |      |
+   M_K      |                               |  | last 8| 02 + | 8000 | 5 x 0  | len  |
+            +-------------------------------+  | w wds | KEYID| 0000 |        |      |
+                 compressed once:                +-------+------+------+--------+------+
+                 midstate V                        compressed from V, once per message
+
+* The whole blocks 0 .. MID_BLOCKS-1 hold w words only and are the same in
+  both messages. They are compressed once, from the initial value; the
+  chaining value after them is the *midstate* V (V = IV at REP_LEN 1, where
+  MID_BLOCKS = 0).
+* The final block holds the last 8 w words (w words 16 x MID_BLOCKS ..
+  RESP_WORDS-1), the suffix word, 0x8000_0000, five zero words and the
+  length (word 14, the length's high half, is 0; word 15 is MSG_BITS). It is
+  the only block in which the messages differ.
+* Order: the whole blocks; the final block of M_C from V; the check value is
+  compared (reconstruction) or stored (enrollment); only then the final block
+  of M_K from the same V. V is kept in a register (section 9) from its
+  computation to the end of the command and is zeroized with the other
+  secrets (section 15).
+
 check value = the first 64 bits of SHA-256(M_C) (digest words H0, H1);
 key = SHA-256(M_K), all 256 bits: ``key_o[255:224]`` = H0 .. ``key_o[31:0]``
-= H7, so ``key_o[255:248]`` is the digest's first byte.
+= H7, so ``key_o[255:248]`` is the digest's first byte. Both are the plain
+SHA-256 digests of the messages above; V is only how they are computed.
+
+**Why the layout is sound.**
+
+* The two messages differ only in their final block, and each carries its own
+  domain byte there, so M_C and M_K are distinct messages for every KEY_ID;
+  the format version and REP_LEN in M_C's suffix bind the check value to the
+  helper format as before.
+* V is a function of the secret w (its first 16 x MID_BLOCKS words). The final
+  compression f(V, block) with a secret chaining input acts as a pseudorandom
+  function keyed by V: the assumption under which NMAC and HMAC are proved
+  ("Keying Hash Functions for Message Authentication", Bellare, Canetti and
+  Krawczyk, CRYPTO 1996). The check value is 64 bits of f(V, B_C) and the key is
+  f(V, B_K) with B_C != B_K, so the stored check value says nothing useful about
+  the key; it only lets a party that already holds a candidate w test it, as it
+  did before.
+* The final block itself also holds 256 secret bits (the last 8 w words). At
+  REP_LEN 1, V is the public IV and the whole of w is in that block: then each
+  value is SHA-256 of w with its own domain byte in a single block, exactly as
+  in the previous layout.
+* SHA-256's length extension needs the full 256-bit chaining value after a
+  message; the helper data shows 64 bits of one digest, and M_K is not an
+  extension of M_C (they differ before the padding). An attacker who does not
+  know w gains nothing from it; one who knows w needs nothing more.
+* The strength argument of section 4.6 (a key carries at most 191 bits of
+  entropy given the helper data) is unchanged: the same bits of w enter the
+  same two digests.
+
+**What it costs and saves.** SHA-256 blocks per command, enrollment or
+reconstruction:
+
+==========================  =========  =========  ==========  ==============
+blocks                      REP_LEN 1  REP_LEN 5  REP_LEN 15  formula
+==========================  =========  =========  ==========  ==============
+before (prefix, then w)     2          6          16          REP_LEN + 1
+now (w, then suffix)        2          4          9           MID_BLOCKS + 2
+==========================  =========  =========  ==========  ==============
+
+It costs the 256-bit midstate register in the framer, and the key message's
+pass over w steps through the whole-block words at one per cycle without
+hashing them (16 x MID_BLOCKS cycles, section 9), since w is re-formed from
+the helper buffer and c and not stored. From the last response word to
+``key_valid_o`` (section 16): reconstruction 227 + 84 x MID_BLOCKS cycles,
+enrollment 142 + 84 x MID_BLOCKS:
+
+=====================  =========  =========  ==========  =========
+cycles                 REP_LEN 1  REP_LEN 5  REP_LEN 15  target
+=====================  =========  =========  ==========  =========
+reconstruction before  227        499        1,179
+reconstruction now     227        395        815         1,000
+enrollment before      142        414        1,094
+enrollment now         142        310        730         1,000
+=====================  =========  =========  ==========  =========
 
 4.6 Enrollment and reconstruction
 ---------------------------------
@@ -241,21 +324,25 @@ key = SHA-256(M_K), all 256 bits: ``key_o[255:224]`` = H0 .. ``key_o[31:0]``
 Enrollment:
 
 1. m from six rng words; c = BCH encode of m (c_255 = 0).
-2. w from RESP_WORDS response words (bits at and above W_BITS set to 0).
-3. helper = w XOR Rep(c); check = SHA-256(M_C)[0:64]; key = SHA-256(M_K).
+2. w from RESP_WORDS response words (bits at and above W_BITS set to 0); the
+   last of them must carry ``resp_last_i``, else FRAMING.
+3. helper = w XOR Rep(c); check = SHA-256(M_C)[0:64]; key = SHA-256(M_K), the
+   two digests computed from one midstate (section 4.5).
 4. The buffer ends with header, helper words and check value; the key goes to
    the key port.
 
 Reconstruction:
 
 1. The header word must equal 0x4B47_01xx with xx = REP_LEN, else HEADER.
-2. y = w' XOR helper (w' from RESP_WORDS response words); c' = majority per
-   group (c'_255 = 0); INNER = sum of the groups' disagreements.
+2. y = w' XOR helper (w' from RESP_WORDS response words, the last carrying
+   ``resp_last_i``, else FRAMING); c' = majority per group (c'_255 = 0); INNER
+   = sum of the groups' disagreements.
 3. BCH decode of c' (section 7): failure gives DECODE; else c, and OUTER = the
    number of bits corrected.
 4. w = helper XOR Rep(c), bits at and above W_BITS forced to 0.
 5. SHA-256(M_C)[0:64] must equal the check words, else CHECK.
-6. key = SHA-256(M_K) for the current KEY_ID.
+6. key = SHA-256(M_K) for the current KEY_ID, computed only after the check
+   value matched.
 
 The key can be no stronger than the response: given the helper data, w is
 fixed by the 191 random bits of c, so a key carries at most 191 bits of
@@ -296,25 +383,29 @@ c_63 = 0xA572_35BD_5FA4_6871. Helper buffer words 0 .. 10:
 ::
 
   4B470101 6305D708 D0B2D739 0CD7557F E365A78D 369BF4C3
-  AA71813D 385F2397 26739ED5 D79EF32C 440C68E2
+  AA71813D 385F2397 26739ED5 95A04097 7076D60D
 
-key = 0622515151165dc69b9ffbb5a0cda83b24ed89082bfac87dac780e0b229ab154 (digest
+key = 12ab873885d566acf8693073ddb7313b541d541c4c4c04ed90625288c9f51855 (digest
 bytes in order). Reconstruction with response bits 0 .. 7 flipped: INNER 0,
 OUTER 8, the same key. The same helper data with KEY_ID = 0x000001 gives
-700b7a902ba4f7a783d0051cb1daa73fc3d0ef9bde462120c952105f6918cd1a. Message
-word 0 .. 3 of M_C: 01010100 79BFA13C 84E2C075 130C5F30; its word 15 is
-0x0000_0120.
+0134a12e30755f7f1d42b123e41a0085e3688354222838636f973ccc4a84101b. Message
+words 0 .. 3 of M_C: 79BFA13C 84E2C075 130C5F30 5622EDBD; word 8 is the
+suffix 0x0101_0100, word 9 0x8000_0000, word 15 0x0000_0120 (one block, V =
+IV).
 
 **End to end**, REP_LEN = 5, the same rng words and KEY_ID; response word j
 (j = 0 .. 39) is x_(j+1) of x_0 = 2, x_(i+1) = (1664525 x_i + 1013904223) mod
 2^32 (the rng words are that sequence from x_0 = 1). Helper words 0 .. 3:
 4B470105 C351BF66 7A40E283 4C5F0BED; words 39 .. 42: 26FBAEE8 0460FE75
-F91E1BAD A476C1F0. key = e8c1e619ed1c1cbd11f68e76e7794aac1528cae736eb7992ae65919cf3cf252a.
+C355C98A 6319A305. Midstate V after the two whole blocks (H0 .. H7): 0D135B98
+DC3962C7 5D2186BE EC012E3F 49C6A6B0 9FE21F82 A693D4B2 4B421F91. Digest of M_C
+c355c98a6319a3055f66769122ec876abdbac80f36082bdbb881628a04e0aa49; key =
+e1991dbe3a70f2b7837fb6a2c4662b45d9daa27080be76d636ddcfabec33f825.
 Reconstruction with response bits 0 .. 7, 100, 1000 and 1274 flipped: group 0
 (all five bits flipped) and group 1 (three of five) decode wrongly and are
 corrected by the BCH code, bits 100, 1000 and 1274 are outvoted and bits 5 ..
 7 count two disagreements: INNER 5, OUTER 2, the same key. KEY_ID = 0x000001
-gives 985d3c820e1de3dcab32fd043677298076561360dfe223daa9a40a2bdbeb69d8.
+gives b9f5d3585ca2ebceb1343d84678a25171555a376fe92ea3fe326490c29314528.
 
 5. Repetition stage and codeword register (``puf_kg_rep``)
 ==========================================================
@@ -492,8 +583,11 @@ s+83          done          ``dec_fsm_done_o``, fail and OUTER valid
 8. SHA-256 core (``puf_kg_sha256``)
 ===================================
 
-One round per cycle. The 32-bit carry-propagate add is the slow element (1.1
-ns at the ASAP7 slow corner), so every register input goes through at most one
+One 512-bit block compression per run, one round per cycle, with a loadable
+and readable chaining value; the core knows nothing of the key generator's
+framing (a later HMAC engine can start it from its own inner and outer padded
+key midstates). The 32-bit carry-propagate add is the slow element (1.1 ns
+at the ASAP7 slow corner), so every register input goes through at most one
 of them, after a carry-save (3:2) tree:
 
 * ``pre`` = h + K_t + W_t is computed one round ahead: in round t the core
@@ -506,43 +600,91 @@ of them, after a carry-save (3:2) tree:
   sigma0(W_(k-15)) + W_(k-16), two 3:2 levels and one add, from a 16-word
   shift register; K_t is read from a register loaded a cycle earlier.
 
+**Chaining value.** The core holds H0 .. H7 (the chaining value) and shows it
+on ``sha_fsm_digest_o`` at all times (H0 in bits 255:224, H7 in bits 31:0):
+after a block's done it is the chaining value after that block, which after a
+message's last block is the digest. At a start strobe (core idle) the block
+begins from one of three chaining values:
+
+=====================  ====================  ===============================================
+``kdf_sha_first_i``    ``kdf_sha_load_i``    a..h and H at the start edge
+=====================  ====================  ===============================================
+1                      0                     IV (FIPS 180-4 Section 5.3.3): a message's first
+                                             block
+0                      1                     ``kdf_sha_state_i`` (H0 in bits 255:224, the
+                                             layout of ``sha_fsm_digest_o``): a stored midstate
+0                      0                     H unchanged: the next block of the same message
+1                      1                     not allowed (the checker asserts it); IV is taken
+=====================  ====================  ===============================================
+
+``kdf_sha_first_i``, ``kdf_sha_load_i`` and ``kdf_sha_state_i`` are sampled
+only at a start. With ``kdf_sha_load_i`` held low the core behaves exactly as
+before the load was added (a message from IV, block after block). The chaining
+value changes only at a start with first or load, at the final add of a block
+(cycle c+67) and at zeroize (to 0); it holds otherwise, so a digest or midstate
+may be read at any time until then.
+
 Block timing, start strobe in cycle c (core idle), no stall:
 
 =============  ================================================================
 cycle          activity
 =============  ================================================================
-c              start: a..h = IV (``kdf_sha_first_i``) or H0..H7; H = IV if first
+c              start: a..h and H per the table above
 c+1 .. c+16    message words W_0 .. W_15 accepted, one per cycle
                (``sha_kdf_word_ready_o`` high); W_16 .. W_63 computed in c+17 .. c+64
 c+2            pre_0 = h + K_0 + W_0
 c+3 .. c+66    rounds 0 .. 63
 c+67           H_i = H_i + working variable i
-c+68           ``sha_kdf_done_o`` (a flop), digest valid; idle, a new start may be
-               given in this cycle
+c+68           ``sha_kdf_done_o`` (a flop), chaining value valid; idle, a new start
+               may be given in this cycle
 =============  ================================================================
 
-A cycle in c+1 .. c+16 with ready and no valid stalls the whole core. The
-digest output is H0 .. H7 (H0 in bits 255:224); it holds until the next start
-or zeroize.
+A cycle in c+1 .. c+16 with ready and no valid stalls the whole core.
+Zeroize clears the working variables, schedule, pre, K register and H and
+returns the core to idle.
 
 9. KDF framer (``puf_kg_kdf``)
 ==============================
 
-Frames one message (M_C or M_K, ``fsm_kdf_msg_i`` taken at the start) into
-SHA_BLOCKS blocks (section 4.5) and drives the SHA-256 core. Start strobe in
-cycle f; first block start in cycle f+1; each later block starts in the cycle
-of the previous block's done; ``kdf_fsm_done_o`` is high in the cycle of the
-last block's done (f + 1 + 68 x SHA_BLOCKS = f + 205 at the default), with
-the digest valid.
+Frames one message (M_C or M_K, ``fsm_kdf_msg_i`` taken at the start) as in
+section 4.5, drives the SHA-256 core, and holds the 256-bit midstate register
+V. The w words come from the repetition stage's REFORM output (the helper
+word from the buffer XOR the Rep word), one per ``kdf_fsm_wnext_o``.
 
-The w words come from the repetition stage's REFORM output (the helper word
-from the buffer XOR the Rep word). Contract: the word input is valid from
-cycle f+1 (the FSM starts the buffer read of word 1 and the repetition pass in
-cycle f) and in the cycle after each ``kdf_fsm_wnext_o``. ``kdf_fsm_wnext_o``
-is high in the cycle the SHA core accepts message word q = 1 .. RESP_WORDS
-(the command FSM then steps the repetition stage and reads the next buffer
-word at that edge). The framer takes at most one w word per cycle, so the pass
-runs at full rate.
+**M_C** (``KG_MSG_CHECK``), start strobe in cycle f: SHA_BLOCKS blocks, the
+first started in cycle f+1 from the IV, each later one in the cycle of the
+previous block's done, continuing from the chaining value. At the done of
+block MID_BLOCKS-1 (when MID_BLOCKS >= 1) the chaining value is V: the
+midstate register loads it at that edge, the edge at which the final block
+starts. ``kdf_fsm_done_o`` is high in the cycle of the last block's done, f + 1
++ 68 x SHA_BLOCKS (f + 205 at the default), with the digest of M_C valid.
+
+**M_K** (``KG_MSG_KEY``), start strobe in cycle f, only after an M_C of the
+same command: first a skip of 16 x MID_BLOCKS cycles, f+1 .. f + 16 x
+MID_BLOCKS, with ``kdf_fsm_wnext_o`` high in each (the whole-block w words
+pass without being hashed: their contribution is V). Then one block, the final
+block of M_K, started in cycle f + 16 x MID_BLOCKS + 1 with
+``kdf_sha_load_o`` high and ``kdf_sha_state_o`` = V (at REP_LEN 1 with
+``kdf_sha_first_o`` instead: V = IV). ``kdf_fsm_done_o`` is high in cycle f +
+16 x MID_BLOCKS + 69 (f + 101 at the default), with the key digest valid.
+
+=======  ==========  ===============  ==================  ================
+message  blocks      skip cycles      start to done       at REP_LEN 1/5/15
+=======  ==========  ===============  ==================  ================
+M_C      SHA_BLOCKS  0                1 + 68 SHA_BLOCKS   69 / 205 / 545
+M_K      1           16 MID_BLOCKS    69 + 16 MID_BLOCKS  69 / 101 / 181
+=======  ==========  ===============  ==================  ================
+
+Word contract with the FSM: the word input is valid from cycle f+1 (the FSM
+starts the buffer read of word 1 and the repetition pass in cycle f) and in
+the cycle after each ``kdf_fsm_wnext_o``. ``kdf_fsm_wnext_o`` is high in the
+cycle the core accepts message word q = 0 .. RESP_WORDS-1 (M_C; for M_K q =
+16 x MID_BLOCKS .. RESP_WORDS-1) and in every skip cycle, so each message
+takes every w word exactly once, RESP_WORDS in all, at most one per cycle (the
+command FSM steps the repetition stage and reads the next buffer word at
+that edge). The framer adds nothing of its own to the core's timing.
+
+Zeroize returns the framer to idle and clears V.
 
 10. Command flows (``puf_kg_fsm``)
 ==================================
@@ -550,15 +692,31 @@ runs at full rate.
 10.1 Start and end
 ------------------
 
-* CTRL.ENROLL or CTRL.RECONSTRUCT written while idle (section 12.2): at the
-  acceptance edge BUSY rises, STATUS.CMD records the command, ERR_CODE,
-  CORRECTIONS and the key port clear, and the first phase begins.
+No path runs from the Wishbone inputs into the command FSM: every command
+input it takes from the host comes from a flop. puf_kg_csr registers the
+actions of a CTRL write accepted in cycle A (section 12.2):
+
+* ``csr_fsm_enroll_o`` / ``csr_fsm_reconstruct_o`` (ENROLL or RECONSTRUCT,
+  not both, written while not busy) and ``csr_fsm_abort_o`` (ABORT with
+  neither start bit, written while busy) are flops, high for exactly cycle
+  A+1, the *start cycle* of a command (or the abort's cycle).
+* *Busy* is: the FSM runs a command, or a start request is registered and not
+  yet taken (cycle A+1). STATUS.BUSY reads busy, and every rule that says
+  "while BUSY" (the ERR cases of section 12.3, the idle-only registers, the
+  helper window, ABORT) means busy, so the start cycle behaves as running.
+* In the start cycle STATUS reads BUSY 1, CMD = the requested command, PHASE
+  START (9) and ERR_CODE 0 (NONE). At the edge closing it (the *start edge*)
+  the FSM leaves IDLE for the command's first phase (HEADER or RNG), records
+  CMD, clears ERR_CODE; CORRECTIONS and the key port clear at the same edge.
+  The first phase's first cycle is A+2.
 * A command ends at the edge closing the cycle in which it completes or an
   error is raised. In that cycle ``fsm_csr_done_o`` or ``fsm_csr_error_o``
-  (with the code) is a strobe; BUSY falls and ERR_CODE latches at that edge.
+  (with the code) is a strobe; BUSY falls and ERR_CODE latches at that edge. A
+  command never ends in its start cycle (section 10.4 for an alarm there).
 * ``fsm_all_zeroize_o`` is a flop, high for the one cycle after every end;
   every datapath unit clears at the edge closing that cycle (section 15).
-* ``resp_ready_o`` and ``rng_ready_o`` are decoded from the FSM state only.
+* ``resp_ready_o`` and ``rng_ready_o`` are decoded from the FSM state only;
+  both are low in the start cycle.
 
 10.2 Enrollment
 ---------------
@@ -566,20 +724,26 @@ runs at full rate.
 =============  ====================================================================
 phase          behaviour
 =============  ====================================================================
+START          the start cycle (section 10.1): one cycle, nothing of the command's
+               own happens
 RNG            first cycle: buffer word 0 written 0 (no valid header until the end).
                ``rng_ready_o`` high; transfer j loads message word j into the
                repetition stage; after six transfers: ENCODE
 ENCODE         first cycle: encoder start; at the parity load edge: RESP, with a
-               repetition stage start (op HELPER) at that edge
+               repetition stage start (op HELPER) at that edge (26 cycles)
 RESP           ``resp_ready_o`` high; transfer j writes buffer word 1+j = the stage's
-               output and steps it; after RESP_WORDS transfers: HASH_CHECK
+               output and steps it; the RESP_WORDS-th transfer must carry
+               ``resp_last_i`` (else FRAMING, section 10.4; that word is not
+               written); after RESP_WORDS transfers: HASH_CHECK
 HASH_CHECK     first cycle: framer start (M_C), buffer read of word 1, repetition
                start (op REFORM); each ``kdf_fsm_wnext_o`` steps the stage and reads
                the next buffer word; at the framer's done: CHECK
+               (2 + 68 x SHA_BLOCKS cycles)
 CHECK          in the framer's done cycle buffer word RESP_WORDS+1 = H0, in the next
-               word RESP_WORDS+2 = H1; then HASH_KEY
-HASH_KEY       as HASH_CHECK with M_K; in the framer's done cycle: key register loads
-               the digest, buffer word 0 = header, the command completes (DONE)
+               (the one CHECK cycle) word RESP_WORDS+2 = H1; then HASH_KEY
+HASH_KEY       as HASH_CHECK with M_K (70 + 16 x MID_BLOCKS cycles); in the framer's
+               done cycle: key register loads the digest, buffer word 0 = header,
+               the command completes (DONE)
 =============  ====================================================================
 
 10.3 Reconstruction
@@ -588,50 +752,122 @@ HASH_KEY       as HASH_CHECK with M_K; in the framer's done cycle: key register 
 =============  ====================================================================
 phase          behaviour
 =============  ====================================================================
+START          the start cycle (section 10.1)
 HEADER         first cycle: buffer read of word 0; second cycle: compare it with the
                header; mismatch: error HEADER; match: buffer read of word 1,
-               repetition start (op DECODE), RESP
+               repetition start (op DECODE), RESP (2 cycles)
 RESP           ``resp_ready_o`` high; transfer j steps the stage (y = response word
-               XOR buffer word j+1) and reads buffer word j+2; after RESP_WORDS
+               XOR buffer word j+1) and reads buffer word j+2; the RESP_WORDS-th
+               transfer must carry ``resp_last_i`` (else FRAMING); after RESP_WORDS
                transfers: DECODE
 DECODE         first cycle: decoder start; at done: CORRECTIONS load (INNER, OUTER or
-               0xF); fail: error DECODE; else HASH_CHECK
+               0xF); fail: error DECODE; else HASH_CHECK (84 cycles)
 HASH_CHECK     as in enrollment
 CHECK          in the framer's done cycle buffer read of word RESP_WORDS+1; next
                cycle compare with H0 and read word RESP_WORDS+2; next cycle compare
                with H1; a mismatch in either compare: error CHECK at the end of the
-               second compare cycle; else HASH_KEY
-HASH_KEY       as in enrollment, without the header write (the buffer is unchanged)
+               second compare cycle; else HASH_KEY (2 cycles)
+HASH_KEY       as in enrollment, without the header write (the buffer is unchanged);
+               it starts only after both compares matched
 =============  ====================================================================
 
 Each phase begins in the cycle after the previous one ends unless the tables
 say otherwise. The framer's done cycle is the last cycle of HASH_CHECK
-or HASH_KEY (STATUS.PHASE shows that phase in it).
+or HASH_KEY (STATUS.PHASE shows that phase in it). Cycle counts in brackets
+are without stalls and errors; RNG and RESP last as long as their streams
+take.
 
-10.4 Streams, timeouts, alarm and abort
----------------------------------------
+10.4 Streams, timeouts, alarm, abort and framing
+------------------------------------------------
 
 * The command takes the next RESP_WORDS response words, whatever their group
   boundaries: the controller's response FIFO commits at most its depth per
-  PUSH, so one key needs several groups. ``resp_last_i`` is not used. Bits at
-  and above W_BITS of the last word are dropped. The host programs the
-  controller to deliver 256 x REP_LEN bits (for example by STAGE2 and PUSH in
-  a loop) and keeps other words out of the stream while a command runs.
+  PUSH, so one key needs several groups, and words before the command's last
+  may carry ``resp_last_i`` or not. The RESP_WORDS-th word must carry it: a
+  transfer of that word with ``resp_last_i`` low ends the command with FRAMING
+  at that edge (a stale or misaligned group would otherwise be enrolled and
+  never reconstruct, or be decoded against the wrong helper bits). Bits at and
+  above W_BITS of the last word are dropped. The host programs the controller
+  to deliver 256 x REP_LEN bits with the last PUSH ending the command's words
+  (for example eight words per PUSH, STAGE2 and PUSH in a loop) and keeps other
+  words out of the stream while a command runs.
+* FRAMING releases nothing: the word is not written to the buffer
+  (enrollment), no decode runs (reconstruction), no check value, header or
+  key follows. What the helper window then holds: section 11.
 * Timeout: in the RNG and RESP phases a wait counter counts consecutive cycles
   with ready high and valid low; it clears at each transfer and at the phase's
   first cycle. When a waiting cycle would make it reach RNG_TIMEOUT (rng) or
   RESP_TIMEOUT (response), the command ends with RNG_TIMEOUT or RESP_TIMEOUT
   at the edge closing that cycle: a word arriving after limit-1 waiting cycles
   is taken, one more waiting cycle is an error. A limit of 0 disables the
-  timeout.
-* Alarm: ``alarm_i`` high in any cycle while BUSY (so also in the first cycle
-  of a command) ends the command with HEALTH.
-* Abort: CTRL.ABORT accepted while BUSY ends the command with ABORTED at its
-  acceptance edge. A stream word that transfers in that cycle is dropped.
-* Same cycle: ABORTED before HEALTH before the phase's own error. An end with
-  ABORTED or HEALTH also replaces the phase's own actions at that edge, a
-  completion included: no buffer write other than the clear of word 0 in the
-  first RNG cycle, no CORRECTIONS load and no key load.
+  timeout. The limits are taken from the registers while the command runs
+  (they cannot change while busy).
+* Alarm: ``alarm_i`` high in any cycle while BUSY ends the command with
+  HEALTH at the edge closing that cycle, from the first phase's first cycle
+  on. ``alarm_i`` high in the start cycle is remembered: the command then ends
+  with HEALTH at the edge closing its first phase's first cycle (as if the
+  alarm were high there too), after that cycle's clear of buffer word 0 in
+  enrollment and with nothing else done.
+* Abort: CTRL.ABORT accepted while busy in cycle A raises ``csr_fsm_abort_o``
+  in cycle A+1; the command ends with ABORTED at the edge closing A+1 if it is
+  still running then. An ABORT accepted in the start cycle therefore ends the
+  command in its first phase's first cycle. An ABORT accepted in the cycle in
+  which the command ends by itself (done or error at the edge closing A) has no
+  effect: the command keeps its end. An ABORT accepted in the cycle before the
+  command would end (at the edge closing A+1) wins: ABORTED, no DONE, no key.
+  A stream word that transfers in cycle A+1 is dropped. An ABORT while idle is
+  ignored.
+* Same cycle: ABORTED before HEALTH before the phase's own error (HEADER,
+  DECODE, CHECK, RESP_TIMEOUT, RNG_TIMEOUT, FRAMING). An end with ABORTED or
+  HEALTH replaces the phase's own actions at that edge, a completion included:
+  no buffer write other than the clear of word 0 in the first RNG cycle, no
+  CORRECTIONS load and no key load. An end with FRAMING drops the last word's
+  buffer write. An end with DECODE still loads CORRECTIONS (OUTER 0xF).
+
+10.5 STATUS.PHASE through a command
+-----------------------------------
+
+STATUS.PHASE (``kg_phase_e``) in each cycle, without stalls (RNG and RESP
+stretch with their streams; every other count is fixed):
+
+::
+
+  enrollment:      START  RNG    ENCODE  RESP        HASH_CHECK        CHECK  HASH_KEY          IDLE
+  cycles:          1      >= 6   26      >= RESP_W.  2 + 68 SHA_BLOCKS  1      70 + 16 MID_BLOCKS
+
+  reconstruction:  START  HEADER  RESP        DECODE  HASH_CHECK        CHECK  HASH_KEY          IDLE
+  cycles:          1      2       >= RESP_W.  84      2 + 68 SHA_BLOCKS  2      70 + 16 MID_BLOCKS
+
+PHASE is IDLE (0) exactly when BUSY is 0. A command that ends with an error
+shows IDLE from the cycle after the ending edge; the phase in which it ended
+is the one shown in its last cycle (never START).
+
+10.6 Reset in every phase
+-------------------------
+
+``rst_ni`` low resets every flop at once, whatever the phase: the command
+stops with no DONE or ERROR strobe, no interrupt cause and ERR_CODE 0; BUSY 0,
+PHASE IDLE, CMD 0 (enroll); a registered start or abort request is dropped (a
+CTRL write accepted in the cycle before reset has no effect); no key
+(``key_valid_o`` 0, ``key_o`` 0); CORRECTIONS 0; the repetition stage,
+encoder, decoder, framer (V included) and SHA-256 core clear; KEY_ID 0 and the
+timeouts at their reset values; IRQ_STATUS and IRQ_ENABLE 0; both stream
+readies low. The helper RAM keeps its contents, so after a reset:
+
+==========================  ================================================================
+reset while                 helper buffer afterwards
+==========================  ================================================================
+idle, or a start cycle      unchanged
+reconstruction, any phase   unchanged (a reconstruction never writes the buffer)
+enrollment, any phase       word 0 = 0 once the edge closing RNG's first cycle has passed
+                            (unchanged before); helper words 1 .. n for the n response
+                            words written; word RESP_WORDS+1 = H0 once HASH_CHECK's done
+                            edge has passed, word RESP_WORDS+2 = H1 once CHECK's edge has
+                            passed; every other word unchanged
+==========================  ================================================================
+
+An enrollment's header is written only at its completing edge, so a reset
+never leaves a valid header over incomplete helper data.
 
 11. Errors
 ==========
@@ -648,12 +884,37 @@ code   name            cause
 5      RNG_TIMEOUT     section 10.4
 6      HEALTH          ``alarm_i`` high while BUSY
 7      ABORTED         CTRL.ABORT while BUSY
+8      FRAMING         the command's RESP_WORDS-th response word arrived without
+                       ``resp_last_i`` (section 10.4)
 =====  ==============  ====================================================================
 
 Every error ends the command with its code in STATUS.ERR_CODE and the ERROR
 interrupt cause, releases no key (the key port was cleared at the start) and
-zeroizes the datapath. An enrollment that ends with an error leaves buffer
-word 0 at 0, so its helper data is rejected by a later reconstruction.
+zeroizes the datapath. Codes 9 .. 15 are never reported.
+
+**Helper window after a failed enrollment.** The buffer is written in place
+as the command runs, so what the host reads afterwards is a mix, and never a
+usable helper record:
+
+===============================  ===============================================================
+word                             contents after an enrollment that ended with an error
+===============================  ===============================================================
+0                                0 (cleared in the first RNG cycle; the header is written only
+                                 at completion), so a reconstruction from it ends with HEADER
+1 .. n                           helper words w XOR Rep(c) of the n response words that the
+                                 command took and wrote (n = RESP_WORDS-1 for FRAMING: the
+                                 word without ``resp_last_i`` is not written; n = 0 for an
+                                 end in RNG or ENCODE)
+n+1 .. RESP_WORDS                what they held before the command
+RESP_WORDS+1, RESP_WORDS+2       the previous check words, except after an end in CHECK or
+                                 HASH_KEY: then H0 of the new check value in word RESP_WORDS+1,
+                                 and H1 in word RESP_WORDS+2 after an end in HASH_KEY
+===============================  ===============================================================
+
+The words of the new command belong to a random c that is zeroized with the
+command, so they reconstruct nothing; the previous record is destroyed (its
+header is 0). A host that needs the previous record keeps its own copy until
+an enrollment completes.
 
 12. Host interface and register map
 ===================================
@@ -679,25 +940,37 @@ offset         name            access  fields (reset value 0 unless noted)
 0x004          PARAM           RO      [7:0] REP_LEN, [15:8] HELPER_WORDS, [23:16] format version 1
 0x010          CTRL            W       [0] ENROLL, [1] RECONSTRUCT, [2] ABORT, [3] KEY_CLEAR;
                                        reads 0
-0x014          STATUS          RO      [0] BUSY, [1] KEY_VALID, [2] CMD (0 enroll, 1 reconstruct:
-                                       the running or last command), [7:4] ERR_CODE (of the last
-                                       command), [11:8] PHASE (``kg_phase_e``, 0 while idle)
+0x014          STATUS          RO      [0] BUSY (section 10.1: includes the start cycle),
+                                       [1] KEY_VALID, [2] CMD (0 enroll, 1 reconstruct: the
+                                       requested, running or last command), [7:4] ERR_CODE (of the
+                                       last command; 0 while busy), [11:8] PHASE (``kg_phase_e``,
+                                       0 while idle)
 0x018          IRQ_STATUS      RW1C    [0] DONE, [1] ERROR (write 1 clears)
 0x01C          IRQ_ENABLE      RW      [1:0]
 0x020          KEY_ID          RW      [23:0]
 0x024          RESP_TIMEOUT    RW      [31:0] cycles, reset 0x0010_0000; 0: no limit
 0x028          RNG_TIMEOUT     RW      [31:0] cycles, reset 0x0010_0000; 0: no limit
 0x02C          CORRECTIONS     RO      [15:0] INNER, [19:16] OUTER (0 .. 8, 0xF on DECODE);
-                                       cleared at a command start, loaded at the decode's end
+                                       cleared at a command's start edge, loaded at the decode's
+                                       end
 0x400 + 4i     HELPER[i]       RW      i < HELPER_WORDS; idle only
 =============  ==============  ======  ==========================================================
 
-CTRL write while idle: ENROLL or RECONSTRUCT starts the command (ABORT is
-ignored). While BUSY: ABORT aborts. KEY_CLEAR clears the key port at any time.
-A command start also clears it.
+CTRL is not stored: each accepted CTRL write's actions are registered and
+take effect at the edge closing the cycle after its acceptance (cycle A+1 for
+a write accepted in cycle A), so no path runs from the Wishbone inputs into
+the command FSM or the key register:
+
+* while not busy, ENROLL or RECONSTRUCT starts the command: BUSY from cycle
+  A+1 (the start cycle), the FSM's start at the edge closing A+1 (section
+  10.1); ABORT in the same write is ignored;
+* while busy, ABORT aborts (section 10.4);
+* KEY_CLEAR, at any time, clears the key port at the edge closing A+1; a
+  command start clears it at that same edge (its start edge).
 
 PHASE values (``kg_phase_e``): 0 IDLE, 1 HEADER, 2 RNG, 3 ENCODE, 4 RESP, 5
-DECODE, 6 HASH_CHECK, 7 CHECK, 8 HASH_KEY.
+DECODE, 6 HASH_CHECK, 7 CHECK, 8 HASH_KEY, 9 START (the start cycle only).
+Sequences per command: section 10.5.
 
 12.3 Wishbone ERR cases
 -----------------------
@@ -706,9 +979,10 @@ An ERR has no effect at all.
 
 * unmapped address (holes, HELPER at or above HELPER_WORDS);
 * a write with ``sel != 4'hF``; a write to ID, PARAM, STATUS or CORRECTIONS;
-* while BUSY: any HELPER access (the buffer ports belong to the command), a
-  write to KEY_ID, RESP_TIMEOUT or RNG_TIMEOUT, a CTRL write with ENROLL or
-  RECONSTRUCT set;
+* while BUSY, the start cycle included (a CTRL write that starts a command
+  makes the very next request see BUSY): any HELPER access (the buffer ports
+  belong to the command), a write to KEY_ID, RESP_TIMEOUT or RNG_TIMEOUT, a
+  CTRL write with ENROLL or RECONSTRUCT set;
 * a CTRL write with both ENROLL and RECONSTRUCT set.
 
 13. Interrupt
@@ -726,25 +1000,31 @@ the same bit stays set.
 ``puf_kg_keyreg`` holds the only copy of a released key. It loads the digest
 of M_K at the completing edge of a command (``key_valid_o`` high from the next
 cycle) and clears (``key_valid_o`` low, ``key_o`` = 0) at an edge with
-``key_valid_o & key_ack_i``, at a KEY_CLEAR write, at a command start and at
-reset. A clear at the loading edge wins: the key is not released. No register
-reads the key; STATUS.KEY_VALID shows ``key_valid_o``.
+``key_valid_o & key_ack_i``, at the registered KEY_CLEAR (the edge closing
+the cycle after the CTRL write's acceptance), at a command's start edge and
+at reset. A clear at the loading edge wins: the key is not released (a
+KEY_CLEAR accepted in the cycle before the completing edge). A KEY_CLEAR
+accepted in the completing cycle itself clears the key one edge later, so
+``key_valid_o`` is then high for one cycle. No register reads the key;
+STATUS.KEY_VALID shows ``key_valid_o``.
 
 15. Reset and zeroization
 =========================
 
 ``rst_ni`` low resets every flop: idle, no key, configuration and status
-cleared, timeouts at their reset values. The helper RAM keeps its contents
-(public data).
+cleared, timeouts at their reset values, registered CTRL requests dropped.
+The helper RAM keeps its contents (public data); section 10.6 lists what it
+holds after a reset in each phase.
 
 The secrets are w and w' (present only as words on their way through the
 repetition stage), c and c' (``cw``), the syndromes, Lambda, B and the other
 decoder registers (they reveal the error pattern, that is w' XOR w), the
-message schedule, working variables and digest of the SHA-256 core, and the
-key. ``fsm_all_zeroize_o`` clears all of them except the key register in the
-cycle after every end of a command (completion, error, abort); the key
-register clears as in section 14. Only the helper data and the key port
-carry anything derived from w out of the block.
+message schedule, working variables and chaining value (digest) of the
+SHA-256 core, the framer's midstate V (a function of w), and the key.
+``fsm_all_zeroize_o`` clears all of them except the key register in the cycle
+after every end of a command (completion, error, abort); reset clears them
+all; the key register clears as in section 14. Only the helper data and the
+key port carry anything derived from w out of the block.
 
 16. Performance
 ===============
@@ -756,30 +1036,51 @@ carry anything derived from w out of the block.
 * 400 MHz on ASAP7 at the slow corner: every register input behind at most one
   32-bit add (the SHA-256 round, section 8); the Chien step (constant
   multipliers, an XOR tree, a zero test, the flip and the root count) in one
-  cycle.
+  cycle. The midstate load is a multiplexer in front of the start value of the
+  working variables, off the round's add path.
+* A command's CTRL write adds the start cycle (one cycle) before the first
+  phase; it is not part of the latency below.
 
 Budget from the edge T at which the last response word transfers to the first
-cycle with ``key_valid_o`` high, REP_LEN = 5:
+cycle with ``key_valid_o`` high, REP_LEN = 5 (MID_BLOCKS 2, SHA_BLOCKS 3):
 
-====================================  ==========  =====================================
-phase                                 cycles      at
-====================================  ==========  =====================================
-reconstruction: DECODE                84          start T+1, done T+84
-HASH_CHECK (3 blocks)                 206         start T+85, done T+290
-CHECK (two compares after the done)   2           T+291, T+292
-HASH_KEY (3 blocks)                   206         start T+293, done T+498
-key_valid_o high                      1           T+499
-reconstruction total                  499         target at most 1,000
-enrollment: HASH_CHECK                206         start T+1, done T+206
-CHECK (second write after the done)   1           T+207
-HASH_KEY                              206         start T+208, done T+413
-enrollment total                      414
-====================================  ==========  =====================================
+======================================  ==========  =====================================
+phase                                   cycles      at
+======================================  ==========  =====================================
+reconstruction: DECODE                  84          start T+1, done T+84
+HASH_CHECK (2 whole blocks + final)     206         start T+85, done T+290
+CHECK (two compares after the done)     2           T+291, T+292
+HASH_KEY (32 skip cycles + final)       102         start T+293, done T+394
+key_valid_o high                        1           T+395
+reconstruction total                    395         target at most 1,000
+enrollment: HASH_CHECK                  206         start T+1, done T+206
+CHECK (second write after the done)     1           T+207
+HASH_KEY                                102         start T+208, done T+309
+enrollment total                        310         target at most 1,000
+======================================  ==========  =====================================
 
-A hash of one message takes 2 + 68 x SHA_BLOCKS cycles from the framer start
-to its done, both counted. From T to the first cycle with ``key_valid_o``
-high, reconstruction takes 91 + 136 x SHA_BLOCKS cycles (227 at REP_LEN 1,
-1,179 at REP_LEN 15) and enrollment 6 + 136 x SHA_BLOCKS (142 and 1,094).
+HASH_CHECK takes 2 + 68 x SHA_BLOCKS cycles from the framer start to its done,
+both counted, and HASH_KEY 70 + 16 x MID_BLOCKS. From T to the first cycle
+with ``key_valid_o`` high, reconstruction takes 84 + (2 + 68 x SHA_BLOCKS) +
+2 + (70 + 16 x MID_BLOCKS) + 1 = 227 + 84 x MID_BLOCKS cycles and enrollment
+(2 + 68 x SHA_BLOCKS) + 1 + (70 + 16 x MID_BLOCKS) + 1 = 142 + 84 x MID_BLOCKS:
+
+=======  ==========  ==============  ==========
+REP_LEN  MID_BLOCKS  reconstruction  enrollment
+=======  ==========  ==============  ==========
+1        0           227             142
+3        1           311             226
+5        2           395             310
+7        3           479             394
+9        4           563             478
+11       5           647             562
+13       6           731             646
+15       7           815             730
+=======  ==========  ==============  ==========
+
+Every value is within the target of 1,000 cycles. Stalls of the response
+stream do not move these figures (they end at T); nothing after T waits on a
+stream.
 
 17. Integration notes
 =====================
@@ -791,6 +1092,15 @@ high, reconstruction takes 91 + 136 x SHA_BLOCKS cycles (227 at REP_LEN 1,
 * The helper data is public but must be stored with integrity by the host: a
   changed helper word makes reconstruction fail (CHECK or DECODE) or, for the
   header, HEADER; it never gives a different key for the same check value.
+* The response stream's group boundaries must line up with the command: the
+  host has the controller commit the command's RESP_WORDS words with the
+  last PUSH ending on the last of them (``resp_last_o`` on it), and lets no
+  other word into the stream while the command runs. A misaligned stream ends
+  the command with FRAMING (or, when the last word happens to carry last, it
+  is taken as w and reconstruction fails with DECODE or CHECK).
+* A CTRL write that starts a command and the command's first phase are one
+  cycle apart (the start cycle, section 10.1); a host that polls STATUS sees
+  BUSY from the first read after the write.
 
 18. Unit interfaces
 ===================
@@ -812,21 +1122,27 @@ signal named for one destination may fan out to others, as listed.
   write); ``buf_host_rdata_i``. ERR decisions (section 12.3) are made here.
 
 ``puf_kg_csr #(REP_LEN)``
-  ``host_csr_req_i, csr_host_rdata_o, csr_host_busy_o``;
-  ``csr_fsm_enroll_o, csr_fsm_reconstruct_o, csr_fsm_abort_o``
-  (combinational strobes in the acceptance cycle of the CTRL write; the starts
-  only while idle, abort only while busy); ``csr_key_clear_o`` (KEY_CLEAR or a
-  start); ``csr_kdf_key_id_o[23:0]``; ``csr_fsm_resp_timeout_o[31:0],
-  csr_fsm_rng_timeout_o[31:0]``; ``fsm_csr_status_i`` (``kg_fsm_status_t``:
-  busy, cmd, phase, err_code), ``fsm_csr_done_i, fsm_csr_error_i``;
+  ``host_csr_req_i, csr_host_rdata_o, csr_host_busy_o`` (=
+  ``fsm_csr_status_i.busy``, the start cycle included);
+  ``csr_fsm_enroll_o, csr_fsm_reconstruct_o, csr_fsm_abort_o`` (flops, high
+  for exactly the cycle after the acceptance of the CTRL write that requests
+  them: the starts only when written while not busy, abort only when written
+  while busy without a start bit; section 10.1); ``csr_key_clear_o`` (a flop
+  in the same cycle: KEY_CLEAR or a start); ``csr_kdf_key_id_o[23:0]``;
+  ``csr_fsm_resp_timeout_o[31:0], csr_fsm_rng_timeout_o[31:0]``;
+  ``fsm_csr_status_i`` (``kg_fsm_status_t``: busy, cmd, phase, err_code, as
+  STATUS shows them), ``fsm_csr_done_i, fsm_csr_error_i``;
   ``fsm_csr_corr_load_i, rep_csr_inner_i[15:0], dec_csr_outer_i[3:0]``;
-  ``key_csr_valid_i``; ``irq_o``.
+  ``key_csr_valid_i``; ``irq_o``. CORRECTIONS clears when a start request
+  flop is high (the start edge).
 
 ``puf_kg_fsm #(REP_LEN)``
   ``csr_fsm_enroll_i, csr_fsm_reconstruct_i, csr_fsm_abort_i,
-  csr_fsm_resp_timeout_i, csr_fsm_rng_timeout_i``; ``fsm_csr_status_o,
-  fsm_csr_done_o, fsm_csr_error_o, fsm_csr_corr_load_o``; ``resp_valid_i,
-  resp_ready_o, rng_valid_i, rng_ready_o, alarm_i``; ``fsm_rep_start_o,
+  csr_fsm_resp_timeout_i, csr_fsm_rng_timeout_i``; ``fsm_csr_status_o``
+  (busy = running or a start request high; in the start cycle cmd = the
+  request, phase START, err_code NONE), ``fsm_csr_done_o, fsm_csr_error_o,
+  fsm_csr_corr_load_o``; ``resp_valid_i, resp_ready_o, resp_last_i,
+  rng_valid_i, rng_ready_o, alarm_i``; ``fsm_rep_start_o,
   fsm_rep_op_o`` (``kg_rep_op_e``, held for the pass), ``fsm_rep_step_o,
   fsm_rep_msg_load_o, fsm_rep_msg_index_o[2:0]``; ``rep_kdf_word_i`` (the
   stage's output, written to the buffer in enrollment); ``fsm_buf_sel_o``
@@ -875,26 +1191,59 @@ signal named for one destination may fan out to others, as listed.
     step), ``chien_dec_roots_o[3:0]`` (flips so far), ``fsm_all_zeroize_i``.
 
 ``puf_kg_sha256``
-  ``kdf_sha_start_i, kdf_sha_first_i, kdf_sha_word_valid_i,
-  kdf_sha_word_i[31:0], sha_kdf_word_ready_o, sha_kdf_done_o``,
-  ``sha_fsm_digest_o[255:0]`` (to fsm, bits 255:192, and key),
-  ``fsm_all_zeroize_i``.
+  ``kdf_sha_start_i, kdf_sha_first_i, kdf_sha_load_i,
+  kdf_sha_state_i[255:0], kdf_sha_word_valid_i, kdf_sha_word_i[31:0],
+  sha_kdf_word_ready_o, sha_kdf_done_o``, ``sha_fsm_digest_o[255:0]`` (the
+  chaining value H0 .. H7, H0 in bits 255:224; to fsm, bits 255:192, to key,
+  and to kdf as ``sha_kdf_chain_i``), ``fsm_all_zeroize_i``. At a start:
+  first selects the IV, load selects ``kdf_sha_state_i`` (same layout as the
+  digest), neither continues from H; first and load never together (section
+  8).
 
 ``puf_kg_kdf #(REP_LEN)``
   ``fsm_kdf_start_i, fsm_kdf_msg_i, csr_kdf_key_id_i[23:0],
   rep_kdf_word_i[31:0], kdf_fsm_wnext_o, kdf_fsm_done_o``; ``kdf_sha_start_o,
-  kdf_sha_first_o, kdf_sha_word_valid_o, kdf_sha_word_o[31:0],
-  sha_kdf_word_ready_i, sha_kdf_done_i``; ``fsm_all_zeroize_i``.
+  kdf_sha_first_o, kdf_sha_load_o, kdf_sha_state_o[255:0]`` (the midstate
+  register V; 0 at REP_LEN 1, where load stays low), ``kdf_sha_word_valid_o,
+  kdf_sha_word_o[31:0], sha_kdf_word_ready_i, sha_kdf_done_i,
+  sha_kdf_chain_i[255:0]`` (the core's chaining value, loaded into V);
+  ``fsm_all_zeroize_i``.
 
 ``puf_kg_keyreg``
   ``fsm_key_load_i, sha_key_digest_i[255:0], csr_key_clear_i, key_ack_i,
   key_valid_o, key_o[255:0], key_csr_valid_o``.
 
+**Port changes** against the previous version of this specification:
+
+=====================  ===========================================================
+unit                   change
+=====================  ===========================================================
+``puf_keygen``         ``resp_last_i`` is used (FRAMING); no port added or removed
+``puf_kg_csr``         ``csr_fsm_enroll_o``, ``csr_fsm_reconstruct_o``,
+                       ``csr_fsm_abort_o``, ``csr_key_clear_o`` are flops, one cycle
+                       after the CTRL write (were combinational in its acceptance
+                       cycle); ``csr_host_busy_o`` includes the start cycle
+``puf_kg_fsm``         new input ``resp_last_i``; ``fsm_csr_status_o`` covers the
+                       start cycle (busy, cmd, phase START, err_code NONE)
+``puf_kg_sha256``      new inputs ``kdf_sha_load_i``, ``kdf_sha_state_i[255:0]``;
+                       ``sha_fsm_digest_o`` documented as the chaining value after
+                       every block; with load low, behaviour unchanged
+``puf_kg_kdf``         new outputs ``kdf_sha_load_o``, ``kdf_sha_state_o[255:0]``,
+                       new input ``sha_kdf_chain_i[255:0]``; message layout and
+                       block schedule of sections 4.5 and 9
+``puf_keygen_pkg``     ``KG_ERR_FRAMING`` (8), ``KG_PH_START`` (9),
+                       ``kg_mid_blocks()``
+=====================  ===========================================================
+
 19. Verification notes
 ======================
 
 * The examples of section 4.7 come from a prototype written from this text;
-  galois and hashlib confirmed its BCH code and SHA-256.
+  galois and hashlib confirmed its BCH code and SHA-256. The check values,
+  digests, keys and the midstate of the layout of section 4.5 were computed
+  with Python's hashlib from the messages as written there, the midstate with a
+  separate compression function whose completion of both messages from it
+  matched hashlib.
 * Observable per command: the streams' handshakes, the helper buffer through
   the host port, STATUS, CORRECTIONS, the interrupt and the key port; the
   phase in STATUS.PHASE for aborts and alarms at chosen points.
@@ -923,6 +1272,10 @@ queues:
 * It takes six rng words (enrollment) and RESP_WORDS response words; with
   fewer queued it ends with RNG_TIMEOUT or RESP_TIMEOUT after the last one.
   Extra words are not taken. The numbers taken are reported.
+* Each queued response word carries its ``resp_last_i`` flag. When the
+  RESP_WORDS-th word taken has it 0, the command ends with FRAMING in RESP:
+  that word counts as taken (it transferred) but is not written to the buffer
+  and nothing after it happens (no decode, CORRECTIONS stays 0).
 * An injected alarm (HEALTH) or abort (ABORTED) names a phase and, for RNG
   and RESP, a word count n: the command ends in that phase after n of its
   words were used (a word transferring in the event's cycle is dropped and
@@ -931,6 +1284,9 @@ queues:
   decoder's result and the CORRECTIONS load, the check compare, the key
   load). In enrollment's CHECK phase H0 is already in the buffer and H1 is
   not written. The event has no effect in a phase the command does not reach.
+  An alarm in the start cycle is an alarm in the first phase with n = 0
+  (RNG) or before the header compare (HEADER); an abort cannot act in the
+  start cycle (section 10.4). START is never an end phase.
 * Buffer writes as in section 10: an enrollment writes word 0 to 0 first, the
   helper words as the response words arrive, H0 and H1, and the header last;
   an enrollment that ends with an error leaves word 0 at 0. A reconstruction
@@ -953,7 +1309,8 @@ bits 255:248), as ``key_o``. A codeword has c_i in bit i.
   void    kg_dpi_write_helper(chandle h, int i, int word);  // host write HELPER[i]
   int     kg_dpi_read_helper(chandle h, int i);
   void    kg_dpi_push_rng(chandle h, int word);
-  void    kg_dpi_push_resp(chandle h, int word);
+  void    kg_dpi_push_resp(chandle h, int word);  // with resp_last_i = 1
+  void    kg_dpi_push_resp_last(chandle h, int word, int last);
   void    kg_dpi_set_event(chandle h, int code, int phase, int transfers);
   int     kg_dpi_run(chandle h, int cmd);       // 0 ENROLL, 1 RECONSTRUCT; ERR_CODE
   int     kg_dpi_err(chandle h);                int kg_dpi_end_phase(chandle h);
@@ -970,6 +1327,7 @@ bits 255:248), as ``key_o``. A codeword has c_i in bit i.
   void    kg_dpi_received(chandle h, output bit [255:0] cw);  // c' (reconstruction)
   int     kg_dpi_w_word(chandle h, int j);      // w word j as hashed
   int     kg_dpi_msg_word(chandle h, int msg, int q);  // word q of M_C (0) or M_K (1)
+  void    kg_dpi_midstate(chandle h, output bit [255:0] v);  // V (IV at REP_LEN 1)
 
   void    kg_dpi_sha256_clear();                // one byte string at a time
   void    kg_dpi_sha256_byte(int value);
