@@ -1,7 +1,7 @@
 # puf_keygen reference model: self-test (standalone gcc build) and the shared
 # library of the model with its DPI layer for the Python cross-check; the
 # benches compile kg_model.c and kg_dpi.c with Verilator.
-BUILD := ../../../build/keygen_model
+BUILD ?= ../../../build/keygen_model
 CC := gcc
 CFLAGS := -O2 -std=c11 -Wall -Wextra -Werror
 SVDPI_INC := $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd

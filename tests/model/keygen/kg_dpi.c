@@ -9,7 +9,8 @@
  *   void    kg_dpi_write_helper(chandle h, int i, int word);
  *   int     kg_dpi_read_helper(chandle h, int i);
  *   void    kg_dpi_push_rng(chandle h, int word);
- *   void    kg_dpi_push_resp(chandle h, int word);
+ *   void    kg_dpi_push_resp(chandle h, int word);     // resp_last_i = 1
+ *   void    kg_dpi_push_resp_last(chandle h, int word, int last);
  *   void    kg_dpi_set_event(chandle h, int code, int phase, int transfers);
  *   int     kg_dpi_run(chandle h, int cmd);        // 0 ENROLL, 1 RECONSTRUCT
  *   int     kg_dpi_err(chandle h);                 int kg_dpi_end_phase(chandle h);
@@ -26,6 +27,7 @@
  *   void    kg_dpi_received(chandle h, output bit [255:0] cw);
  *   int     kg_dpi_w_word(chandle h, int j);
  *   int     kg_dpi_msg_word(chandle h, int msg, int q);  // 0 M_C, 1 M_K
+ *   void    kg_dpi_midstate(chandle h, output bit [255:0] v);  // of w
  *
  *   void    kg_dpi_sha256_clear();
  *   void    kg_dpi_sha256_byte(int value);
@@ -117,6 +119,10 @@ void kg_dpi_push_resp(void *h, int word) {
   if (h != NULL) kg_model_push_resp(dpi_model(h), (uint32_t)word);
 }
 
+void kg_dpi_push_resp_last(void *h, int word, int last) {
+  if (h != NULL) kg_model_push_resp_last(dpi_model(h), (uint32_t)word, last);
+}
+
 void kg_dpi_set_event(void *h, int code, int phase, int transfers) {
   kg_model_t *m = dpi_model(h);
   if (m == NULL) return;
@@ -190,10 +196,18 @@ int kg_dpi_msg_word(void *h, int msg, int q) {
   uint32_t words[16 * 8];
   int n;
   if (m == NULL) return 0;
-  n = kg_kdf_words(msg ? kg_prefix_key(m->key_id) : kg_prefix_check(m->rep_len),
+  n = kg_kdf_words(msg ? kg_suffix_key(m->key_id) : kg_suffix_check(m->rep_len),
                    m->w, m->rep_len, words);
   if (q < 0 || q >= n) return 0;
   return (int)words[q];
+}
+
+/* V after the whole blocks of the current w (the IV at REP_LEN 1). */
+void kg_dpi_midstate(void *h, svBitVecVal *v) {
+  kg_model_t *m = dpi_model(h);
+  uint32_t state[8] = {0};
+  if (m != NULL) kg_kdf_midstate(m->w, m->rep_len, state);
+  state_to_vec(state, v);
 }
 
 /* ---- unit-level entry points ---- */

@@ -26,6 +26,11 @@ module kg_dpi_smoke;
     input chandle h,
     input int word
   );
+  import "DPI-C" function void kg_dpi_push_resp_last(
+    input chandle h,
+    input int word,
+    input int last
+  );
   import "DPI-C" function void kg_dpi_set_event(
     input chandle h,
     input int code,
@@ -73,6 +78,10 @@ module kg_dpi_smoke;
     input chandle h,
     input int msg,
     input int q
+  );
+  import "DPI-C" function void kg_dpi_midstate(
+    input chandle h,
+    output bit [255:0] v
   );
   import "DPI-C" function void kg_dpi_sha256_clear();
   import "DPI-C" function void kg_dpi_sha256_byte(input int value);
@@ -138,11 +147,11 @@ module kg_dpi_smoke;
       32'hAA71_813D,
       32'h385F_2397,
       32'h2673_9ED5,
-      32'hD79E_F32C,
-      32'h440C_68E2
+      32'h95A0_4097,
+      32'h7076_D60D
   };
   localparam logic [255:0] Key =
-      256'h0622515151165dc69b9ffbb5a0cda83b24ed89082bfac87dac780e0b229ab154;
+      256'h12ab873885d566acf8693073ddb7313b541d541c4c4c04ed90625288c9f51855;
   localparam logic [255:0] DigestAbc =
       256'hba7816bf8f01cfea414140de5dae2223b00361a396177a9cb410ff61f20015ad;
 
@@ -187,7 +196,12 @@ module kg_dpi_smoke;
         cw[255:64] == {1'b0, RngWords[5][30:0], RngWords[4], RngWords[3], RngWords[2],
                                RngWords[1], RngWords[0]},
         "message bits");
-    expect_true(kg_dpi_msg_word(model, 0, 1) == 32'h79BF_A13C, "M_C word 1");
+    expect_true(kg_dpi_msg_word(model, 0, 0) == 32'h79BF_A13C, "M_C word 0");
+    expect_true(kg_dpi_msg_word(model, 0, 8) == 32'h0101_0100, "M_C word 8, the suffix");
+    expect_true(kg_dpi_msg_word(model, 1, 8) == 32'h0200_A5C3, "M_K word 8, the suffix");
+    kg_dpi_midstate(model, digest);
+    expect_true(digest == 256'h6a09e667bb67ae853c6ef372a54ff53a510e527f9b05688c1f83d9ab5be0cd19,
+                "midstate at REP_LEN 1 is the IV");
     expect_true(kg_dpi_status(model) == 32'h2, "STATUS after enroll");
     foreach (RespWords[j]) kg_dpi_push_resp(model, j == 0 ? RespWords[j] ^ 32'hFF : RespWords[j]);
     expect_true(kg_dpi_run(model, 1) == 0, "reconstruct");
@@ -199,6 +213,9 @@ module kg_dpi_smoke;
     foreach (RespWords[j]) kg_dpi_push_resp(model, RespWords[j]);
     expect_true(kg_dpi_run(model, 1) == 7 && kg_dpi_resp_taken(model) == 3, "abort in RESP");
     expect_true(kg_dpi_key_valid(model) == 0 && kg_dpi_irq_error(model) == 1, "no key");
+    foreach (RespWords[j]) kg_dpi_push_resp_last(model, RespWords[j], int'(j != 7));
+    expect_true(kg_dpi_run(model, 1) == 8 && kg_dpi_resp_taken(model) == 8, "FRAMING");
+    expect_true(kg_dpi_corrections(model) == 0 && kg_dpi_key_valid(model) == 0, "FRAMING: nothing");
     kg_dpi_free(model);
 
     kg_dpi_sha256_clear();

@@ -30,8 +30,9 @@ int kg_rep_len_legal(int rep_len) {
 
 int kg_resp_words(int rep_len) { return 8 * rep_len; }
 int kg_helper_words(int rep_len) { return 8 * rep_len + 3; }
-int kg_sha_blocks(int rep_len) { return (rep_len + 1) / 2; }
-int kg_msg_bits(int rep_len) { return 32 + 256 * rep_len; }
+int kg_mid_blocks(int rep_len) { return (rep_len - 1) / 2; }
+int kg_sha_blocks(int rep_len) { return kg_mid_blocks(rep_len) + 1; }
+int kg_msg_bits(int rep_len) { return 32 * (kg_resp_words(rep_len) + 1); }
 
 uint32_t kg_header(int rep_len) {
   return (KG_HEADER_MAGIC << 16) | (KG_FORMAT_VERSION << 8) |
@@ -330,46 +331,72 @@ static uint32_t bswap32(uint32_t x) {
   return (x >> 24) | ((x >> 8) & 0xFF00u) | ((x << 8) & 0xFF0000u) | (x << 24);
 }
 
-uint32_t kg_prefix_check(int rep_len) {
+uint32_t kg_suffix_check(int rep_len) {
   return (0x01u << 24) | (KG_FORMAT_VERSION << 16) |
          (((uint32_t)rep_len & 0xFFu) << 8);
 }
 
-uint32_t kg_prefix_key(uint32_t key_id) {
+uint32_t kg_suffix_key(uint32_t key_id) {
   return (0x02u << 24) | (key_id & 0xFFFFFFu);
 }
 
-int kg_kdf_words(uint32_t prefix, const uint32_t *w, int rep_len,
+int kg_kdf_words(uint32_t suffix, const uint32_t *w, int rep_len,
                  uint32_t *words) {
   int rw = kg_resp_words(rep_len);
   int total = 16 * kg_sha_blocks(rep_len);
   int q;
   memset(words, 0, (size_t)total * sizeof(uint32_t));
-  words[0] = prefix;
-  for (q = 1; q <= rw; q++) words[q] = bswap32(w[q - 1]);
+  for (q = 0; q < rw; q++) words[q] = bswap32(w[q]);
+  words[rw] = suffix;
   words[rw + 1] = 0x80000000u;
   words[total - 1] = (uint32_t)kg_msg_bits(rep_len);
   return total;
 }
 
-void kg_kdf_digest(uint32_t prefix, const uint32_t *w, int rep_len,
+static void words_to_block(const uint32_t *words, uint8_t block[64]) {
+  int q;
+  for (q = 0; q < 16; q++) {
+    uint32_t x = words[q];
+    block[4 * q] = (uint8_t)(x >> 24);
+    block[4 * q + 1] = (uint8_t)(x >> 16);
+    block[4 * q + 2] = (uint8_t)(x >> 8);
+    block[4 * q + 3] = (uint8_t)x;
+  }
+}
+
+void kg_kdf_digest(uint32_t suffix, const uint32_t *w, int rep_len,
                    uint32_t digest[8]) {
   uint32_t words[16 * 8];
   uint8_t block[64];
-  int n = kg_kdf_words(prefix, w, rep_len, words);
+  int n = kg_kdf_words(suffix, w, rep_len, words);
   int blk;
-  int q;
   memcpy(digest, kg_sha256_iv, 8 * sizeof(uint32_t));
   for (blk = 0; blk < n / 16; blk++) {
-    for (q = 0; q < 16; q++) {
-      uint32_t x = words[16 * blk + q];
-      block[4 * q] = (uint8_t)(x >> 24);
-      block[4 * q + 1] = (uint8_t)(x >> 16);
-      block[4 * q + 2] = (uint8_t)(x >> 8);
-      block[4 * q + 3] = (uint8_t)x;
-    }
+    words_to_block(words + 16 * blk, block);
     kg_sha256_block(digest, block);
   }
+}
+
+void kg_kdf_midstate(const uint32_t *w, int rep_len, uint32_t v[8]) {
+  uint32_t words[16 * 8];
+  uint8_t block[64];
+  int blk;
+  kg_kdf_words(0, w, rep_len, words);
+  memcpy(v, kg_sha256_iv, 8 * sizeof(uint32_t));
+  for (blk = 0; blk < kg_mid_blocks(rep_len); blk++) {
+    words_to_block(words + 16 * blk, block);
+    kg_sha256_block(v, block);
+  }
+}
+
+void kg_kdf_final(const uint32_t v[8], uint32_t suffix, const uint32_t *w,
+                  int rep_len, uint32_t digest[8]) {
+  uint32_t words[16 * 8];
+  uint8_t block[64];
+  kg_kdf_words(suffix, w, rep_len, words);
+  memcpy(digest, v, 8 * sizeof(uint32_t));
+  words_to_block(words + 16 * kg_mid_blocks(rep_len), block);
+  kg_sha256_block(digest, block);
 }
 
 /* ------------------------------------------------------------------------ */
@@ -387,8 +414,15 @@ void kg_model_push_rng(kg_model_t *m, uint32_t word) {
   if (m->num_rng < KG_RNG_WORDS) m->rng[m->num_rng++] = word;
 }
 
+void kg_model_push_resp_last(kg_model_t *m, uint32_t word, int last) {
+  if (m->num_resp < KG_RESP_WORDS_MAX) {
+    m->resp_last[m->num_resp] = (uint8_t)(last != 0);
+    m->resp[m->num_resp++] = word;
+  }
+}
+
 void kg_model_push_resp(kg_model_t *m, uint32_t word) {
-  if (m->num_resp < KG_RESP_WORDS_MAX) m->resp[m->num_resp++] = word;
+  kg_model_push_resp_last(m, word, 1);
 }
 
 void kg_model_clear_streams(kg_model_t *m) {
@@ -439,9 +473,11 @@ static void reform_w(kg_model_t *m) {
   m->w[rw - 1] &= last_word_mask(m->rep_len);
 }
 
+/* Both digests from the midstate of the shared whole blocks of w. */
 static void hash_check(kg_model_t *m) {
   uint32_t d[8];
-  kg_kdf_digest(kg_prefix_check(m->rep_len), m->w, m->rep_len, d);
+  kg_kdf_midstate(m->w, m->rep_len, m->midstate);
+  kg_kdf_final(m->midstate, kg_suffix_check(m->rep_len), m->w, m->rep_len, d);
   m->check[0] = d[0];
   m->check[1] = d[1];
   m->check_valid = 1;
@@ -468,10 +504,15 @@ static int enroll(kg_model_t *m) {
   for (j = 0; j < rw; j++) {
     EVENT_CHECK(KG_PH_RESP, j);
     if (j >= m->num_resp) return finish(m, KG_PH_RESP, KG_ERR_RESP_TIMEOUT);
+    m->resp_taken++;
+    /* the command's last word must end a committed group */
+    if (j == rw - 1 && !m->resp_last[j]) {
+      memset(m->w, 0, sizeof(m->w));
+      return finish(m, KG_PH_RESP, KG_ERR_FRAMING);
+    }
     m->w[j] = m->resp[j];
     if (j == rw - 1) m->w[j] &= last_word_mask(rep_len);
     m->helper[1 + j] = m->w[j] ^ rep[j];
-    m->resp_taken++;
   }
   EVENT_CHECK(KG_PH_HASH_CHECK, 0);
   hash_check(m);
@@ -479,7 +520,7 @@ static int enroll(kg_model_t *m) {
   EVENT_CHECK(KG_PH_CHECK, 0);
   m->helper[rw + 2] = m->check[1];
   EVENT_CHECK(KG_PH_HASH_KEY, 0);
-  kg_kdf_digest(kg_prefix_key(m->key_id), m->w, rep_len, m->key);
+  kg_kdf_final(m->midstate, kg_suffix_key(m->key_id), m->w, rep_len, m->key);
   m->key_valid = 1;
   m->helper[0] = kg_header(rep_len);
   return finish(m, KG_PH_HASH_KEY, KG_ERR_NONE);
@@ -498,8 +539,11 @@ static int reconstruct(kg_model_t *m) {
   for (j = 0; j < rw; j++) {
     EVENT_CHECK(KG_PH_RESP, j);
     if (j >= m->num_resp) return finish(m, KG_PH_RESP, KG_ERR_RESP_TIMEOUT);
-    y[j] = m->resp[j] ^ m->helper[1 + j];
     m->resp_taken++;
+    if (j == rw - 1 && !m->resp_last[j]) {
+      return finish(m, KG_PH_RESP, KG_ERR_FRAMING);
+    }
+    y[j] = m->resp[j] ^ m->helper[1 + j];
   }
   EVENT_CHECK(KG_PH_DECODE, 0);
   inner = kg_rep_decode(y, rep_len, &m->cw_rx);
@@ -516,7 +560,7 @@ static int reconstruct(kg_model_t *m) {
     return finish(m, KG_PH_CHECK, KG_ERR_CHECK);
   }
   EVENT_CHECK(KG_PH_HASH_KEY, 0);
-  kg_kdf_digest(kg_prefix_key(m->key_id), m->w, rep_len, m->key);
+  kg_kdf_final(m->midstate, kg_suffix_key(m->key_id), m->w, rep_len, m->key);
   m->key_valid = 1;
   return finish(m, KG_PH_HASH_KEY, KG_ERR_NONE);
 }
@@ -534,6 +578,7 @@ int kg_model_run(kg_model_t *m, int cmd) {
   memset(&m->cw, 0, sizeof(m->cw));
   memset(&m->cw_rx, 0, sizeof(m->cw_rx));
   memset(m->w, 0, sizeof(m->w));
+  memset(m->midstate, 0, sizeof(m->midstate));
   memset(&m->dec, 0, sizeof(m->dec));
   kg_model_key_clear(m);
   return m->cmd == KG_CMD_ENROLL ? enroll(m) : reconstruct(m);

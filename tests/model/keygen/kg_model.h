@@ -36,7 +36,8 @@ enum {
   KG_ERR_RESP_TIMEOUT = 4,
   KG_ERR_RNG_TIMEOUT = 5,
   KG_ERR_HEALTH = 6,
-  KG_ERR_ABORTED = 7
+  KG_ERR_ABORTED = 7,
+  KG_ERR_FRAMING = 8
 };
 
 /* Phases as STATUS.PHASE shows them. */
@@ -49,7 +50,8 @@ enum {
   KG_PH_DECODE = 5,
   KG_PH_HASH_CHECK = 6,
   KG_PH_CHECK = 7,
-  KG_PH_HASH_KEY = 8
+  KG_PH_HASH_KEY = 8,
+  KG_PH_START = 9 /* the start cycle only; never an end phase */
 };
 
 enum { KG_CMD_ENROLL = 0, KG_CMD_RECONSTRUCT = 1 };
@@ -66,6 +68,7 @@ void kg_bit_set(kg_bits256_t *v, int i, int value);
 int kg_rep_len_legal(int rep_len);
 int kg_resp_words(int rep_len);
 int kg_helper_words(int rep_len);
+int kg_mid_blocks(int rep_len);
 int kg_sha_blocks(int rep_len);
 int kg_msg_bits(int rep_len);
 uint32_t kg_header(int rep_len);
@@ -142,16 +145,22 @@ void kg_sha256(const uint8_t *msg, size_t len, uint8_t digest[32]);
 /* ---- KDF messages (section 4.5) --------------------------------------- */
 
 /*
- * Padded message as 16 x SHA_BLOCKS big-endian words: prefix word, the byte
+ * Padded message as 16 x SHA_BLOCKS big-endian words: the byte
  * swap of each w word, padding and length. Returns the number of words.
  */
-int kg_kdf_words(uint32_t prefix, const uint32_t *w, int rep_len,
+int kg_kdf_words(uint32_t suffix, const uint32_t *w, int rep_len,
                  uint32_t *words);
-uint32_t kg_prefix_check(int rep_len);
-uint32_t kg_prefix_key(uint32_t key_id);
-/* SHA-256 of the message with that prefix; digest words H0 .. H7. */
-void kg_kdf_digest(uint32_t prefix, const uint32_t *w, int rep_len,
+uint32_t kg_suffix_check(int rep_len);
+uint32_t kg_suffix_key(uint32_t key_id);
+/* SHA-256 of the message with that suffix; digest words H0 .. H7. */
+void kg_kdf_digest(uint32_t suffix, const uint32_t *w, int rep_len,
                    uint32_t digest[8]);
+/* Midstate V: the chaining value after the MID_BLOCKS whole blocks of w
+   (the IV at REP_LEN 1). */
+void kg_kdf_midstate(const uint32_t *w, int rep_len, uint32_t v[8]);
+/* The digest from V: the final block (last 8 w words, suffix, padding). */
+void kg_kdf_final(const uint32_t v[8], uint32_t suffix, const uint32_t *w,
+                  int rep_len, uint32_t digest[8]);
 
 /* ---- command flows (sections 4.6, 10 and 11) -------------------------- */
 
@@ -186,6 +195,7 @@ typedef struct {
   uint32_t rng[KG_RNG_WORDS];
   int num_rng;
   uint32_t resp[KG_RESP_WORDS_MAX];
+  uint8_t resp_last[KG_RESP_WORDS_MAX]; /* resp_last_i of each word */
   int num_resp;
   kg_event_t event;
   /* results of the last command */
@@ -196,17 +206,21 @@ typedef struct {
   kg_bits256_t cw;     /* c (enrollment: encoded; reconstruction: decoded) */
   kg_bits256_t cw_rx;  /* c' of a reconstruction */
   uint32_t w[KG_RESP_WORDS_MAX]; /* w as hashed */
+  uint32_t midstate[8]; /* V of the last check hash (0 before one) */
   kg_bch_result_t dec;
 } kg_model_t;
 
 /* Returns 0, or -1 for an illegal REP_LEN. Helper buffer all 0. */
 int kg_model_init(kg_model_t *m, int rep_len);
 void kg_model_push_rng(kg_model_t *m, uint32_t word);
+/* A response word with resp_last_i = 1, or with the flag given. */
 void kg_model_push_resp(kg_model_t *m, uint32_t word);
+void kg_model_push_resp_last(kg_model_t *m, uint32_t word, int last);
 void kg_model_clear_streams(kg_model_t *m);
 /* Runs one command on the queued stream words, then empties the queues and
  * the event; returns the error code. Fewer words than the command takes end
- * it with RNG_TIMEOUT or RESP_TIMEOUT after the last one supplied. */
+ * it with RNG_TIMEOUT or RESP_TIMEOUT after the last one supplied; a
+ * RESP_WORDS-th response word without resp_last_i ends it with FRAMING. */
 int kg_model_run(kg_model_t *m, int cmd);
 void kg_model_key_clear(kg_model_t *m);
 uint32_t kg_model_status(const kg_model_t *m);      /* STATUS while idle */

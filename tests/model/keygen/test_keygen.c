@@ -413,34 +413,42 @@ static void test_kdf_layout(void) {
     int ok;
     uint32_t key_id = (uint32_t)rnd64() & 0xFFFFFFu;
     for (j = 0; j < rw; j++) w[j] = (uint32_t)rnd64();
-    n = kg_kdf_words(kg_prefix_check(rep_len), w, rep_len, words);
+    n = kg_kdf_words(kg_suffix_check(rep_len), w, rep_len, words);
     ok = n == 16 * kg_sha_blocks(rep_len) && words[rw + 1] == 0x80000000u &&
          words[n - 1] == (uint32_t)(32 + 256 * rep_len);
     for (j = rw + 2; j < n - 1; j++) ok &= words[j] == 0;
     CHECK(ok, "REP_LEN %d padding words", rep_len);
-    /* byte layout of section 4.5 through the byte-string SHA-256 */
-    bytes[0] = 0x02;
-    bytes[1] = (uint8_t)(key_id >> 16);
-    bytes[2] = (uint8_t)(key_id >> 8);
-    bytes[3] = (uint8_t)key_id;
-    for (j = 0; j < 4 * rw; j++) bytes[4 + j] = (uint8_t)(w[j / 4] >> (8 * (j % 4)));
+    ok = words[rw] == kg_suffix_check(rep_len);
+    for (j = 0; j < rw; j++) {
+      ok &= words[j] == ((w[j] >> 24) | ((w[j] >> 8) & 0xFF00u) |
+                         ((w[j] << 8) & 0xFF0000u) | (w[j] << 24));
+    }
+    CHECK(ok, "REP_LEN %d w words byte swapped, then the suffix word", rep_len);
+    /* byte layout of section 4.5 (the w bytes, then four message bytes)
+       through the byte-string SHA-256 */
+    for (j = 0; j < 4 * rw; j++) bytes[j] = (uint8_t)(w[j / 4] >> (8 * (j % 4)));
+    bytes[4 * rw] = 0x02;
+    bytes[4 * rw + 1] = (uint8_t)(key_id >> 16);
+    bytes[4 * rw + 2] = (uint8_t)(key_id >> 8);
+    bytes[4 * rw + 3] = (uint8_t)key_id;
     kg_sha256(bytes, (size_t)(4 + 4 * rw), d);
-    kg_kdf_digest(kg_prefix_key(key_id), w, rep_len, digest);
+    kg_kdf_digest(kg_suffix_key(key_id), w, rep_len, digest);
     for (j = 0; j < 32; j++) {
       ok_all &= d[j] == (uint8_t)(digest[j / 4] >> (24 - 8 * (j % 4)));
     }
-    bytes[0] = 0x01;
-    bytes[1] = 0x01;
-    bytes[2] = (uint8_t)rep_len;
-    bytes[3] = 0x00;
+    bytes[4 * rw] = 0x01;
+    bytes[4 * rw + 1] = 0x01;
+    bytes[4 * rw + 2] = (uint8_t)rep_len;
+    bytes[4 * rw + 3] = 0x00;
     kg_sha256(bytes, (size_t)(4 + 4 * rw), d);
-    kg_kdf_digest(kg_prefix_check(rep_len), w, rep_len, digest);
+    kg_kdf_digest(kg_suffix_check(rep_len), w, rep_len, digest);
     for (j = 0; j < 32; j++) {
       ok_all &= d[j] == (uint8_t)(digest[j / 4] >> (24 - 8 * (j % 4)));
     }
   }
   CHECK(ok_all, "word layout digest equals byte layout digest");
-  CHECK(kg_prefix_check(5) == 0x01010500u, "M_C prefix at 5");
+  CHECK(kg_suffix_check(5) == 0x01010500u, "M_C suffix at 5");
+  CHECK(kg_suffix_key(0xA5C3u) == 0x0200A5C3u, "M_K suffix of KEY_ID 0x00A5C3");
   CHECK(kg_msg_bits(5) == 0x520, "MSG_BITS at 5");
 }
 
@@ -460,11 +468,12 @@ static void test_end_to_end_rep1(void) {
                                    0x34AF4EF7, 0x78EB5FEA};
   static const uint32_t helper_exp[11] = {
       0x4B470101, 0x6305D708, 0xD0B2D739, 0x0CD7557F, 0xE365A78D, 0x369BF4C3,
-      0xAA71813D, 0x385F2397, 0x26739ED5, 0xD79EF32C, 0x440C68E2};
-  static const uint32_t mc_exp[4] = {0x01010100, 0x79BFA13C, 0x84E2C075,
-                                     0x130C5F30};
+      0xAA71813D, 0x385F2397, 0x26739ED5, 0x95A04097, 0x7076D60D};
+  static const uint32_t mc_exp[4] = {0x79BFA13C, 0x84E2C075, 0x130C5F30,
+                                     0x5622EDBD};
   static kg_model_t m;
   uint32_t words[16 * 8];
+  uint32_t v[8];
   uint32_t flipped[8];
   int i;
   int err;
@@ -479,11 +488,14 @@ static void test_end_to_end_rep1(void) {
   for (i = 0; i < 11; i++) {
     CHECK(m.helper[i] == helper_exp[i], "helper %d = %08X", i, m.helper[i]);
   }
-  CHECK(m.key_valid && key_eq_hex(m.key, "0622515151165dc69b9ffbb5a0cda83b24ed89082bfac87dac780e0b229ab154"),
+  CHECK(m.key_valid && key_eq_hex(m.key, "12ab873885d566acf8693073ddb7313b541d541c4c4c04ed90625288c9f51855"),
         "enroll key");
-  kg_kdf_words(kg_prefix_check(1), m.w, 1, words);
-  CHECK(memcmp(words, mc_exp, sizeof(mc_exp)) == 0 && words[15] == 0x120,
-        "M_C words 0 .. 3 and 15");
+  kg_kdf_words(kg_suffix_check(1), m.w, 1, words);
+  CHECK(memcmp(words, mc_exp, sizeof(mc_exp)) == 0 && words[8] == 0x01010100u &&
+            words[9] == 0x80000000u && words[15] == 0x120,
+        "M_C words 0 .. 3, 8, 9 and 15");
+  kg_kdf_midstate(m.w, 1, v);
+  CHECK(memcmp(v, kg_sha256_iv, sizeof(v)) == 0, "midstate at REP_LEN 1 is the IV");
   CHECK(m.rng_taken == 6 && m.resp_taken == 8, "words taken");
   CHECK(kg_model_status(&m) == 0x2 && m.irq_done && !m.irq_error, "status %X",
         kg_model_status(&m));
@@ -494,13 +506,13 @@ static void test_end_to_end_rep1(void) {
   CHECK(err == KG_ERR_NONE && m.inner == 0 && m.outer == 8, "reconstruct err %d inner %d outer %d",
         err, m.inner, m.outer);
   CHECK(kg_model_corrections(&m) == 0x80000, "CORRECTIONS %X", kg_model_corrections(&m));
-  CHECK(m.key_valid && key_eq_hex(m.key, "0622515151165dc69b9ffbb5a0cda83b24ed89082bfac87dac780e0b229ab154"),
+  CHECK(m.key_valid && key_eq_hex(m.key, "12ab873885d566acf8693073ddb7313b541d541c4c4c04ed90625288c9f51855"),
         "reconstructed key");
   CHECK(kg_model_status(&m) == 0x6, "status %X", kg_model_status(&m));
   m.key_id = 1;
   load_streams(&m, rng, flipped, 8);
   err = kg_model_run(&m, KG_CMD_RECONSTRUCT);
-  CHECK(err == KG_ERR_NONE && key_eq_hex(m.key, "700b7a902ba4f7a783d0051cb1daa73fc3d0ef9bde462120c952105f6918cd1a"),
+  CHECK(err == KG_ERR_NONE && key_eq_hex(m.key, "0134a12e30755f7f1d42b123e41a0085e3688354222838636f973ccc4a84101b"),
         "KEY_ID 1");
   /* nine flipped bits: beyond t */
   flipped[1] ^= 1;
@@ -513,8 +525,13 @@ static void test_end_to_end_rep1(void) {
 static void test_end_to_end_rep5(void) {
   static const uint32_t helper_lo[4] = {0x4B470105, 0xC351BF66, 0x7A40E283,
                                         0x4C5F0BED};
-  static const uint32_t helper_hi[4] = {0x26FBAEE8, 0x0460FE75, 0xF91E1BAD,
-                                        0xA476C1F0};
+  static const uint32_t helper_hi[4] = {0x26FBAEE8, 0x0460FE75, 0xC355C98A,
+                                        0x6319A305};
+  static const uint32_t mid_exp[8] = {0x0D135B98, 0xDC3962C7, 0x5D2186BE,
+                                      0xEC012E3F, 0x49C6A6B0, 0x9FE21F82,
+                                      0xA693D4B2, 0x4B421F91};
+  uint32_t v[8];
+  uint32_t digest[8];
   static const int flips[] = {0, 1, 2, 3, 4, 5, 6, 7, 100, 1000, 1274};
   static kg_model_t m;
   uint32_t rng[6];
@@ -542,8 +559,17 @@ static void test_end_to_end_rep5(void) {
     CHECK(m.helper[i] == helper_lo[i], "helper %d = %08X", i, m.helper[i]);
     CHECK(m.helper[39 + i] == helper_hi[i], "helper %d = %08X", 39 + i, m.helper[39 + i]);
   }
-  CHECK(key_eq_hex(m.key, "e8c1e619ed1c1cbd11f68e76e7794aac1528cae736eb7992ae65919cf3cf252a"),
+  CHECK(key_eq_hex(m.key, "e1991dbe3a70f2b7837fb6a2c4662b45d9daa27080be76d636ddcfabec33f825"),
         "enroll key");
+  kg_kdf_midstate(m.w, 5, v);
+  CHECK(memcmp(v, mid_exp, sizeof(v)) == 0 && memcmp(v, m.midstate, sizeof(v)) == 0,
+        "midstate V after the two whole blocks");
+  kg_kdf_digest(kg_suffix_check(5), m.w, 5, digest);
+  CHECK(key_eq_hex(digest, "c355c98a6319a3055f66769122ec876abdbac80f36082bdbb881628a04e0aa49"),
+        "digest of M_C");
+  kg_kdf_digest(kg_suffix_key(0x00A5C3), m.w, 5, digest);
+  CHECK(memcmp(digest, m.key, sizeof(digest)) == 0,
+        "key from the midstate equals SHA-256 of the whole of M_K");
   CHECK((m.helper[40] >> 27) == 0, "top REP_LEN bits of helper word 40");
   for (i = 0; i < (int)(sizeof(flips) / sizeof(flips[0])); i++) {
     resp[flips[i] / 32] ^= 1u << (flips[i] % 32);
@@ -552,12 +578,12 @@ static void test_end_to_end_rep5(void) {
   err = kg_model_run(&m, KG_CMD_RECONSTRUCT);
   CHECK(err == KG_ERR_NONE && m.inner == 5 && m.outer == 2,
         "reconstruct err %d inner %d outer %d", err, m.inner, m.outer);
-  CHECK(key_eq_hex(m.key, "e8c1e619ed1c1cbd11f68e76e7794aac1528cae736eb7992ae65919cf3cf252a"),
+  CHECK(key_eq_hex(m.key, "e1991dbe3a70f2b7837fb6a2c4662b45d9daa27080be76d636ddcfabec33f825"),
         "reconstructed key");
   m.key_id = 1;
   load_streams(&m, rng, resp, 40);
   err = kg_model_run(&m, KG_CMD_RECONSTRUCT);
-  CHECK(err == KG_ERR_NONE && key_eq_hex(m.key, "985d3c820e1de3dcab32fd043677298076561360dfe223daa9a40a2bdbeb69d8"),
+  CHECK(err == KG_ERR_NONE && key_eq_hex(m.key, "b9f5d3585ca2ebceb1343d84678a25171555a376fe92ea3fe326490c29314528"),
         "KEY_ID 1");
 }
 
@@ -759,6 +785,65 @@ static void test_errors(void) {
     fresh.event.phase = KG_PH_HEADER;
     CHECK(kg_model_run(&fresh, KG_CMD_ENROLL) == KG_ERR_NONE, "HEADER event in enrollment");
     CHECK(fresh.event.code == 0, "event consumed");
+  }
+  /* FRAMING: the last word without resp_last_i, earlier words either way */
+  {
+    uint32_t before[KG_HELPER_WORDS_MAX];
+    int last_flags[3] = {0, 1, 0};
+    int k;
+    for (k = 0; k < 3; k++) {
+      /* a previous good record, then an enrollment whose last word lacks last */
+      kg_model_init(&fresh, rep_len);
+      load_streams(&fresh, s.rng, s.resp, rw);
+      CHECK(kg_model_run(&fresh, KG_CMD_ENROLL) == 0, "enroll before FRAMING");
+      memcpy(before, fresh.helper, sizeof(before));
+      kg_model_clear_streams(&fresh);
+      for (j = 0; j < KG_RNG_WORDS; j++) kg_model_push_rng(&fresh, s.rng[j] ^ 0x5A5A5A5Au);
+      for (j = 0; j < rw; j++) {
+        int last = j == rw - 1 ? 0 : (k == 1 ? 1 : (j % 8 == 7 || j == 3));
+        kg_model_push_resp_last(&fresh, s.resp[j] ^ (uint32_t)j, last);
+      }
+      err = kg_model_run(&fresh, KG_CMD_ENROLL);
+      CHECK(err == KG_ERR_FRAMING && fresh.end_phase == KG_PH_RESP && fresh.resp_taken == rw &&
+                !fresh.key_valid && !fresh.check_valid && fresh.irq_error &&
+                kg_model_corrections(&fresh) == 0,
+            "enrollment FRAMING (%d): err %d", k, err);
+      CHECK(fresh.helper[0] == 0 && fresh.helper[rw] == before[rw] &&
+                fresh.helper[rw + 1] == before[rw + 1] && fresh.helper[rw + 2] == before[rw + 2] &&
+                fresh.helper[1] != before[1],
+            "enrollment FRAMING: words 1 .. RESP_WORDS-1 written, the last word and the "
+            "check words not, word 0 cleared");
+      CHECK(kg_model_status(&fresh) == ((uint32_t)KG_ERR_FRAMING << 4), "STATUS after FRAMING %X",
+            kg_model_status(&fresh));
+      /* reconstruction: FRAMING, nothing decoded, buffer unchanged */
+      memcpy(fresh.helper, before, sizeof(before));
+      kg_model_clear_streams(&fresh);
+      for (j = 0; j < rw; j++) {
+        kg_model_push_resp_last(&fresh, s.resp[j], j == rw - 1 ? last_flags[k] : (j & 1));
+      }
+      err = kg_model_run(&fresh, KG_CMD_RECONSTRUCT);
+      if (last_flags[k]) {
+        CHECK(err == KG_ERR_NONE && fresh.key_valid, "last word with last, earlier toggling");
+      } else {
+        CHECK(err == KG_ERR_FRAMING && fresh.resp_taken == rw && !fresh.key_valid &&
+                  kg_model_corrections(&fresh) == 0 && fresh.end_phase == KG_PH_RESP &&
+                  memcmp(fresh.helper, before, sizeof(before)) == 0,
+              "reconstruction FRAMING: err %d", err);
+      }
+    }
+    /* an alarm or abort when the unflagged last word transfers wins over
+       FRAMING and drops the word */
+    for (k = KG_ERR_HEALTH; k <= KG_ERR_ABORTED; k++) {
+      kg_model_init(&fresh, rep_len);
+      memcpy(fresh.helper, saved, sizeof(saved));
+      kg_model_clear_streams(&fresh);
+      for (j = 0; j < rw; j++) kg_model_push_resp_last(&fresh, s.resp[j], j != rw - 1);
+      fresh.event.code = k;
+      fresh.event.phase = KG_PH_RESP;
+      fresh.event.transfers = rw - 1;
+      err = kg_model_run(&fresh, KG_CMD_RECONSTRUCT);
+      CHECK(err == k && fresh.resp_taken == rw - 1, "event %d over FRAMING: err %d", k, err);
+    }
   }
   /* key clear */
   kg_model_init(&fresh, rep_len);

@@ -5,11 +5,15 @@ shared library) against the Python rewrite kg_ref.py, galois and hashlib.
 galois: the field polynomial is primitive and is galois' GF(2^8) polynomial,
 the minimal polynomials and the generator of BCH(255, 191) equal the
 specification's; random messages encode and random words decode alike.
-hashlib: SHA-256 of random byte strings and of every KDF message. Then a few
-hundred random commands (every REP_LEN, flipped response bits, changed
-helper words, short streams, alarms and aborts) compared field by field.
+hashlib: SHA-256 of random byte strings and of every KDF message (the check
+value and key, which the C model computes from the midstate of the shared w
+blocks, against SHA-256 of the whole messages). Then a few hundred random
+commands (every REP_LEN, flipped response bits, changed helper words, short
+streams, resp_last_i toggling and missing on the last word, alarms and
+aborts) compared field by field.
 """
 import ctypes
+import os
 import hashlib
 import pathlib
 import random
@@ -23,7 +27,9 @@ import numpy as np
 import kg_ref
 
 ROOT = pathlib.Path(__file__).resolve().parents[4]
-LIB = ROOT / "build" / "keygen_model" / "libkg_model.so"
+# The model Makefile's build folder (its BUILD variable) may be moved.
+BUILD = pathlib.Path(os.environ.get("KG_MODEL_BUILD", ROOT / "build" / "keygen_model")).resolve()
+LIB = BUILD / "libkg_model.so"
 SPEC_MIN_POLYS = [0x11D, 0x177, 0x1F3, 0x169, 0x1BD, 0x1E7, 0x12B, 0x1D7]
 
 U32 = ctypes.c_uint32
@@ -46,7 +52,8 @@ class Checker:
 
 
 def load_lib():
-    subprocess.check_call(["make", "-s", "-C", str(ROOT / "tests/model/keygen"), "lib"])
+    subprocess.check_call(["make", "-s", "-C", str(ROOT / "tests/model/keygen"), "lib",
+                           f"BUILD={BUILD}"])
     c = ctypes.CDLL(str(LIB))
     c.kg_dpi_new.restype = VP
     c.kg_dpi_new.argtypes = [INT]
@@ -55,6 +62,8 @@ def load_lib():
     for name in ("kg_dpi_set_key_id", "kg_dpi_push_rng", "kg_dpi_push_resp"):
         getattr(c, name).argtypes = [VP, INT]
     c.kg_dpi_write_helper.argtypes = [VP, INT, INT]
+    c.kg_dpi_push_resp_last.argtypes = [VP, INT, INT]
+    c.kg_dpi_midstate.argtypes = [VP, ctypes.POINTER(U32)]
     c.kg_dpi_set_event.argtypes = [VP, INT, INT, INT]
     for name in ("kg_dpi_run", "kg_dpi_read_helper", "kg_dpi_check_word", "kg_dpi_w_word"):
         getattr(c, name).argtypes = [VP, INT]
@@ -252,11 +261,14 @@ def check_rep(ck, c, rnd):
 
 # ------------------------------------------------------------ command flows
 
-def run_c(c, handle, cmd, rng, resp, event):
+def run_c(c, handle, cmd, rng, resp, event, lasts=None):
     for w in rng:
         c.kg_dpi_push_rng(handle, s32(w))
-    for w in resp:
-        c.kg_dpi_push_resp(handle, s32(w))
+    for j, w in enumerate(resp):
+        if lasts is None:
+            c.kg_dpi_push_resp(handle, s32(w))
+        else:
+            c.kg_dpi_push_resp_last(handle, s32(w), lasts[j])
     if event is not None:
         c.kg_dpi_set_event(handle, *event)
     c.kg_dpi_run(handle, cmd)
@@ -300,8 +312,18 @@ def check_flows(ck, c, rnd):
         rng = [rnd.getrandbits(32) for _ in range(6)]
         resp = [rnd.getrandbits(32) for _ in range(rw)]
         kind = rnd.choice(["plain", "plain", "flips", "flips", "many", "helper", "check",
-                           "header", "short", "event", "enroll_event", "rng_short"])
+                           "header", "short", "event", "enroll_event", "rng_short",
+                           "framing", "enroll_framing", "lasts"])
         enroll_rng, enroll_resp, enroll_event = rng, resp, None
+        # resp_last_i per word: the last word carries it unless a FRAMING
+        # case clears it; earlier words toggle at random
+        lasts = [rnd.getrandbits(1) for _ in range(rw - 1)] + [1]
+        enroll_lasts = list(lasts) if kind in ("lasts", "framing") else None
+        if kind == "enroll_framing":
+            enroll_lasts = lasts[:-1] + [0]
+            if rnd.random() < 0.3:
+                # an alarm or abort as the unflagged word transfers wins
+                enroll_event = (rnd.choice([6, 7]), 4, rw - 1)
         if kind == "rng_short":
             enroll_rng = rng[:rnd.randrange(6)]
         if kind == "enroll_event":
@@ -309,8 +331,8 @@ def check_flows(ck, c, rnd):
             enroll_event = (rnd.choice([6, 7]), phase, rnd.randrange(6 if phase == 2 else rw))
         if kind == "short" and rnd.random() < 0.3:
             enroll_resp = resp[:rnd.randrange(rw)]
-        run_c(c, handle, 0, enroll_rng, enroll_resp, enroll_event)
-        ref.run(0, enroll_rng, enroll_resp, enroll_event)
+        run_c(c, handle, 0, enroll_rng, enroll_resp, enroll_event, enroll_lasts)
+        ref.run(0, enroll_rng, enroll_resp, enroll_event, enroll_lasts)
         compare(ck, c, handle, ref, f"trial {trial} rep {rep_len} {kind} enroll")
         counts[("enroll", ref.err)] = counts.get(("enroll", ref.err), 0) + 1
         if ref.err == 0:
@@ -322,6 +344,13 @@ def check_flows(ck, c, rnd):
             msg = b"".join(x.to_bytes(4, "big") for x in words)
             ck.check(msg[:4 + 4 * rw] == kg_ref.msg_check(rep_len, ref_w(ref, resp)),
                      f"trial {trial}: M_C words")
+            ck.check(ref.check == tuple(int.from_bytes(hashlib.sha256(
+                kg_ref.msg_check(rep_len, ref_w(ref, resp))).digest()[4 * i:4 * i + 4], "big")
+                for i in range(2)), f"trial {trial}: check value against hashlib")
+            out = vec_out(256)
+            c.kg_dpi_midstate(handle, out)
+            ck.check(vec_val(out).to_bytes(32, "big") == kg_ref.midstate(rep_len, ref_w(ref, resp)),
+                     f"trial {trial}: midstate")
         # reconstruction input
         resp2 = list(resp)
         nflip = {"flips": rnd.randrange(1, 40), "many": rnd.randrange(200, 1200)}.get(kind, 0)
@@ -348,15 +377,21 @@ def check_flows(ck, c, rnd):
         if kind == "event":
             phase = rnd.choice([1, 4, 5, 6, 7, 8])
             event = (rnd.choice([6, 7]), phase, rnd.randrange(rw))
-        run_c(c, handle, 1, [], resp2, event)
-        ref.run(1, [], resp2, event)
+        recon_lasts = list(lasts) if kind in ("lasts", "enroll_framing") else None
+        if kind == "framing":
+            recon_lasts = lasts[:-1] + [0]
+            if rnd.random() < 0.3:
+                event = (rnd.choice([6, 7]), 4, rw - 1)
+        run_c(c, handle, 1, [], resp2, event, recon_lasts)
+        ref.run(1, [], resp2, event, recon_lasts)
         compare(ck, c, handle, ref, f"trial {trial} rep {rep_len} {kind} reconstruct")
         counts[("reconstruct", ref.err)] = counts.get(("reconstruct", ref.err), 0) + 1
         c.kg_dpi_free(handle)
-    names = ["NONE", "HEADER", "DECODE", "CHECK", "RESP_TIMEOUT", "RNG_TIMEOUT", "HEALTH", "ABORTED"]
+    names = ["NONE", "HEADER", "DECODE", "CHECK", "RESP_TIMEOUT", "RNG_TIMEOUT", "HEALTH", "ABORTED",
+             "FRAMING"]
     for cmd in ("enroll", "reconstruct"):
         print(f"  {cmd}: " + ", ".join(f"{names[e]} {n}" for (k, e), n in sorted(counts.items()) if k == cmd))
-    for cmd, needed in (("enroll", (0, 4, 5, 6, 7)), ("reconstruct", (0, 1, 2, 3, 4, 6, 7))):
+    for cmd, needed in (("enroll", (0, 4, 5, 6, 7, 8)), ("reconstruct", (0, 1, 2, 3, 4, 6, 7, 8))):
         for e in needed:
             ck.check(counts.get((cmd, e), 0) > 0, f"{cmd} outcome {names[e]} reached")
 

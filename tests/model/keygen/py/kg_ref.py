@@ -16,6 +16,7 @@ SPEC_G = (1 << 64) | 0x6CE707E26B6F9977
 
 ERR_NONE, ERR_HEADER, ERR_DECODE, ERR_CHECK = 0, 1, 2, 3
 ERR_RESP_TIMEOUT, ERR_RNG_TIMEOUT, ERR_HEALTH, ERR_ABORTED = 4, 5, 6, 7
+ERR_FRAMING = 8
 PH_IDLE, PH_HEADER, PH_RNG, PH_ENCODE, PH_RESP, PH_DECODE = 0, 1, 2, 3, 4, 5
 PH_HASH_CHECK, PH_CHECK, PH_HASH_KEY = 6, 7, 8
 MASK32 = 0xFFFFFFFF
@@ -290,17 +291,26 @@ def header(rep_len):
     return 0x4B470100 | rep_len
 
 
+def midstate(rep_len, w_words):
+    """Chaining value after the (rep_len - 1) / 2 whole 64-byte blocks of w."""
+    data = w_bytes(w_words)
+    state = list(SHA_IV)
+    for blk in range((rep_len - 1) // 2):
+        state = sha256_compress(state, data[64 * blk:64 * blk + 64])
+    return b"".join(x.to_bytes(4, "big") for x in state)
+
+
 def w_bytes(w_words):
     # byte 4j+k = bits 8k .. 8k+7 of word j
     return b"".join((w & MASK32).to_bytes(4, "little") for w in w_words)
 
 
 def msg_check(rep_len, w_words):
-    return bytes([0x01, 0x01, rep_len, 0x00]) + w_bytes(w_words)
+    return w_bytes(w_words) + bytes([0x01, 0x01, rep_len, 0x00])
 
 
 def msg_key(key_id, w_words):
-    return bytes([0x02, (key_id >> 16) & 0xFF, (key_id >> 8) & 0xFF, key_id & 0xFF]) + w_bytes(w_words)
+    return w_bytes(w_words) + bytes([0x02, (key_id >> 16) & 0xFF, (key_id >> 8) & 0xFF, key_id & 0xFF])
 
 
 class Keygen:
@@ -325,8 +335,10 @@ class Keygen:
     def corrections(self):
         return (self.inner & 0xFFFF) | ((self.outer & 0xF) << 16)
 
-    def run(self, cmd, rng, resp, event=None):
-        """event: (code, phase, transfers) or None. Returns the error code."""
+    def run(self, cmd, rng, resp, event=None, lasts=None):
+        """event: (code, phase, transfers) or None; lasts: resp_last_i of each
+        response word (all 1 when None). Returns the error code."""
+        self.lasts = [1] * len(resp) if lasts is None else list(lasts)
         self.cmd, self.err, self.inner, self.outer = cmd, 0, 0, 0
         self.rng_taken = self.resp_taken = 0
         self.key, self.check = None, None
@@ -368,10 +380,12 @@ class Keygen:
                 return self.event[0], PH_RESP
             if j >= len(resp):
                 return ERR_RESP_TIMEOUT, PH_RESP
+            self.resp_taken += 1
+            if j == rw - 1 and not self.lasts[j]:
+                return ERR_FRAMING, PH_RESP
             word = resp[j] & (self._last_mask() if j == rw - 1 else MASK32)
             w.append(word)
             self.helper[1 + j] = word ^ rep[j]
-            self.resp_taken += 1
         if self._hit(PH_HASH_CHECK):
             return self.event[0], PH_HASH_CHECK
         digest = sha256(msg_check(rl, w))
@@ -399,8 +413,10 @@ class Keygen:
                 return self.event[0], PH_RESP
             if j >= len(resp):
                 return ERR_RESP_TIMEOUT, PH_RESP
-            y.append((resp[j] ^ self.helper[1 + j]) & MASK32)
             self.resp_taken += 1
+            if j == rw - 1 and not self.lasts[j]:
+                return ERR_FRAMING, PH_RESP
+            y.append((resp[j] ^ self.helper[1 + j]) & MASK32)
         if self._hit(PH_DECODE):
             return self.event[0], PH_DECODE
         received, inner = rep_decode(words_to_int(y), rl)
