@@ -24,11 +24,7 @@ module puf_keygen
     input  logic                 resp_valid_i,
     output logic                 resp_ready_o,
     input  logic [KG_WORD_W-1:0] resp_data_i,
-    // The command takes a fixed number of words whatever the group
-    // boundaries, so the last flag is not used.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 resp_last_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Rng stream
     input  logic                 rng_valid_i,
     output logic                 rng_ready_o,
@@ -98,6 +94,8 @@ module puf_keygen
   logic                               kdf_fsm_done;
   logic                               kdf_sha_start;
   logic                               kdf_sha_first;
+  logic                               kdf_sha_load;
+  logic           [     KG_KEY_W-1:0] kdf_sha_state;
   logic                               kdf_sha_word_valid;
   logic           [    KG_WORD_W-1:0] kdf_sha_word;
   logic                               sha_kdf_word_ready;
@@ -170,6 +168,7 @@ module puf_keygen
       .fsm_csr_corr_load_o   (fsm_csr_corr_load),
       .resp_valid_i,
       .resp_ready_o,
+      .resp_last_i,
       .rng_valid_i,
       .rng_ready_o,
       .alarm_i,
@@ -276,10 +275,13 @@ module puf_keygen
       .kdf_fsm_done_o      (kdf_fsm_done),
       .kdf_sha_start_o     (kdf_sha_start),
       .kdf_sha_first_o     (kdf_sha_first),
+      .kdf_sha_load_o      (kdf_sha_load),
+      .kdf_sha_state_o     (kdf_sha_state),
       .kdf_sha_word_valid_o(kdf_sha_word_valid),
       .kdf_sha_word_o      (kdf_sha_word),
       .sha_kdf_word_ready_i(sha_kdf_word_ready),
       .sha_kdf_done_i      (sha_kdf_done),
+      .sha_kdf_chain_i     (sha_fsm_digest),
       .fsm_all_zeroize_i   (fsm_all_zeroize)
   );
 
@@ -288,6 +290,8 @@ module puf_keygen
       .rst_ni,
       .kdf_sha_start_i     (kdf_sha_start),
       .kdf_sha_first_i     (kdf_sha_first),
+      .kdf_sha_load_i      (kdf_sha_load),
+      .kdf_sha_state_i     (kdf_sha_state),
       .kdf_sha_word_valid_i(kdf_sha_word_valid),
       .kdf_sha_word_i      (kdf_sha_word),
       .sha_kdf_word_ready_o(sha_kdf_word_ready),

@@ -51,12 +51,19 @@ package puf_keygen_pkg;
     return 8 * rep_len + 3;
   endfunction
 
+  // Whole 512-bit blocks of w hashed once into the midstate, and the blocks
+  // of the check message (the whole blocks and one final block).
+  function automatic int unsigned kg_mid_blocks(input int unsigned rep_len);
+    return (rep_len - 1) / 2;
+  endfunction
+
   function automatic int unsigned kg_sha_blocks(input int unsigned rep_len);
     return (rep_len + 1) / 2;
   endfunction
 
+  // Both messages: the w bytes and a four-byte suffix.
   function automatic int unsigned kg_msg_bits(input int unsigned rep_len);
-    return 32 + 256 * rep_len;
+    return 32 * (kg_resp_words(rep_len) + 1);
   endfunction
 
   // GF(2^8) product in the polynomial basis; with one constant operand the
@@ -91,7 +98,7 @@ package puf_keygen_pkg;
     return acc;
   endfunction
 
-  // Helper data header and hash message framing (specification 4.4, 4.5).
+  // Helper data header and hash message suffixes (specification 4.4, 4.5).
   localparam logic [15:0] KG_MAGIC = 16'h4B47;
   localparam logic [7:0] KG_FORMAT_VERSION = 8'h01;
   localparam logic [7:0] KG_DOMAIN_CHECK = 8'h01;
@@ -192,7 +199,8 @@ package puf_keygen_pkg;
     KG_ERR_RESP_TIMEOUT = 4'd4,
     KG_ERR_RNG_TIMEOUT  = 4'd5,
     KG_ERR_HEALTH       = 4'd6,
-    KG_ERR_ABORTED      = 4'd7
+    KG_ERR_ABORTED      = 4'd7,
+    KG_ERR_FRAMING      = 4'd8
   } kg_err_e;
 
   // Command phases, as STATUS.PHASE shows them.
@@ -205,7 +213,8 @@ package puf_keygen_pkg;
     KG_PH_DECODE     = 4'd5,
     KG_PH_HASH_CHECK = 4'd6,
     KG_PH_CHECK      = 4'd7,
-    KG_PH_HASH_KEY   = 4'd8
+    KG_PH_HASH_KEY   = 4'd8,
+    KG_PH_START      = 4'd9   // the start cycle: request registered, FSM not yet started
   } kg_phase_e;
 
   typedef enum logic {

@@ -1,7 +1,7 @@
-// puf_keygen control and status registers: command strobes, KEY_ID and the
-// stream timeouts, STATUS, CORRECTIONS, the interrupt causes and enables and
-// the interrupt flop. Access legality is decided by the host interface (key
-// generator specification sections 12 and 13).
+// puf_keygen control and status registers: the registered CTRL requests,
+// KEY_ID and the stream timeouts, STATUS, CORRECTIONS, the interrupt causes
+// and enables and the interrupt flop. Access legality is decided by the host
+// interface (key generator specification sections 10.1, 12 and 13).
 module puf_kg_csr
   import puf_keygen_pkg::*;
 #(
@@ -49,7 +49,16 @@ module puf_kg_csr
   logic                              csr_wr_key_id;
   logic                              csr_wr_resp_timeout;
   logic                              csr_wr_rng_timeout;
-  logic                              csr_start;
+  logic                              csr_busy;
+  logic                              csr_enroll_d;
+  logic                              csr_enroll_q;
+  logic                              csr_reconstruct_d;
+  logic                              csr_reconstruct_q;
+  logic                              csr_abort_d;
+  logic                              csr_abort_q;
+  logic                              csr_key_clear_d;
+  logic                              csr_key_clear_q;
+  logic                              csr_start_q;
 
   logic           [    KG_IRQ_W-1:0] csr_irq_status_d;
   logic           [    KG_IRQ_W-1:0] csr_irq_status_q;
@@ -75,17 +84,39 @@ module puf_kg_csr
   assign csr_wr_resp_timeout = host_csr_req_i.wr && (host_csr_req_i.sel == KG_CSR_RESP_TIMEOUT);
   assign csr_wr_rng_timeout = host_csr_req_i.wr && (host_csr_req_i.sel == KG_CSR_RNG_TIMEOUT);
 
-  // Command strobes in the CTRL write's acceptance cycle. The host interface
-  // refuses a start while busy and a write with both starts; the gates here
-  // keep each strobe to its own state regardless.
-  assign csr_host_busy_o = fsm_csr_status_i.busy;
-  assign csr_fsm_enroll_o = csr_wr_ctrl && csr_ctrl.enroll && !csr_ctrl.reconstruct &&
-                            !fsm_csr_status_i.busy;
-  assign csr_fsm_reconstruct_o = csr_wr_ctrl && csr_ctrl.reconstruct && !csr_ctrl.enroll &&
-                                 !fsm_csr_status_i.busy;
-  assign csr_fsm_abort_o = csr_wr_ctrl && csr_ctrl.abort_cmd && fsm_csr_status_i.busy;
-  assign csr_start = csr_fsm_enroll_o || csr_fsm_reconstruct_o;
-  assign csr_key_clear_o = (csr_wr_ctrl && csr_ctrl.key_clear) || csr_start;
+  // CTRL requests are registered, so no path runs from the Wishbone inputs
+  // into the command FSM or the key register: each request flop is high for
+  // the one cycle after the write's acceptance. Busy (from the FSM's status)
+  // covers that cycle of a start. The host interface refuses a start while
+  // busy and a write with both starts; the gates here keep each request to
+  // its own state regardless.
+  assign csr_busy = fsm_csr_status_i.busy;
+  assign csr_host_busy_o = csr_busy;
+  assign csr_enroll_d = csr_wr_ctrl && csr_ctrl.enroll && !csr_ctrl.reconstruct && !csr_busy;
+  assign csr_reconstruct_d = csr_wr_ctrl && csr_ctrl.reconstruct && !csr_ctrl.enroll && !csr_busy;
+  assign csr_abort_d = csr_wr_ctrl && csr_ctrl.abort_cmd && !csr_ctrl.enroll &&
+                       !csr_ctrl.reconstruct && csr_busy;
+  assign csr_key_clear_d = (csr_wr_ctrl && csr_ctrl.key_clear) || csr_enroll_d || csr_reconstruct_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      csr_enroll_q <= 1'b0;
+      csr_reconstruct_q <= 1'b0;
+      csr_abort_q <= 1'b0;
+      csr_key_clear_q <= 1'b0;
+    end else begin
+      csr_enroll_q <= csr_enroll_d;
+      csr_reconstruct_q <= csr_reconstruct_d;
+      csr_abort_q <= csr_abort_d;
+      csr_key_clear_q <= csr_key_clear_d;
+    end
+  end
+
+  assign csr_fsm_enroll_o = csr_enroll_q;
+  assign csr_fsm_reconstruct_o = csr_reconstruct_q;
+  assign csr_fsm_abort_o = csr_abort_q;
+  assign csr_key_clear_o = csr_key_clear_q;
+  assign csr_start_q = csr_enroll_q || csr_reconstruct_q;
 
   // Configuration used by a command; written only while idle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -116,7 +147,7 @@ module puf_kg_csr
   assign csr_fsm_resp_timeout_o = csr_resp_timeout_q;
   assign csr_fsm_rng_timeout_o = csr_rng_timeout_q;
 
-  // CORRECTIONS: cleared at a command start, loaded at the decode's end.
+  // CORRECTIONS: cleared at a command's start edge, loaded at the decode's end.
   always_comb begin
     csr_corr_d = '0;
     if (fsm_csr_corr_load_i) begin
@@ -125,7 +156,7 @@ module puf_kg_csr
     end
   end
 
-  assign csr_corr_en = csr_start || fsm_csr_corr_load_i;
+  assign csr_corr_en = csr_start_q || fsm_csr_corr_load_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

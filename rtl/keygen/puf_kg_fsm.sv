@@ -1,7 +1,8 @@
 // puf_keygen command FSM: sequences enrollment and reconstruction through the
 // repetition stage, the BCH encoder and decoder, the KDF framer and the helper
 // buffer; stream handshakes, timeouts, alarm, abort, the error code and the
-// zeroize strobe (key generator specification section 10).
+// zeroize strobe; STATUS through the start cycle (key generator specification
+// section 10).
 module puf_kg_fsm
   import puf_keygen_pkg::*;
 #(
@@ -22,6 +23,7 @@ module puf_kg_fsm
     // Streams and alarm
     input  logic                               resp_valid_i,
     output logic                               resp_ready_o,
+    input  logic                               resp_last_i,
     input  logic                               rng_valid_i,
     output logic                               rng_ready_o,
     input  logic                               alarm_i,
@@ -109,9 +111,14 @@ module puf_kg_fsm
   logic                           fsm_check_bad_q;
   logic                           fsm_check_bad_d;
   logic                           fsm_zeroize_q;
+  logic                           fsm_alarm_start_q;
 
-  logic                           fsm_busy;
+  logic                           fsm_running;
+  logic                           fsm_request;
   logic                           fsm_start;
+  logic                           fsm_alarm;
+  logic                           fsm_last_resp;
+  logic                           fsm_framing;
   logic                           fsm_enroll_cmd;
   logic                           fsm_rng_xfer;
   logic                           fsm_resp_xfer;
@@ -133,8 +140,11 @@ module puf_kg_fsm
   logic       [KG_BUF_ADDR_W-1:0] fsm_ahead_addr;
   kg_phase_e                      fsm_phase;
 
-  assign fsm_busy = fsm_state_q != FSM_IDLE;
-  assign fsm_start = !fsm_busy && (csr_fsm_enroll_i || csr_fsm_reconstruct_i);
+  // The start requests are flops of the CSR block, high for the one start
+  // cycle after the CTRL write; the FSM leaves IDLE at the edge closing it.
+  assign fsm_running = fsm_state_q != FSM_IDLE;
+  assign fsm_request = csr_fsm_enroll_i || csr_fsm_reconstruct_i;
+  assign fsm_start = !fsm_running && fsm_request;
   assign fsm_enroll_cmd = fsm_cmd_q == KG_CMD_ENROLL;
   assign fsm_hash_start = (fsm_state_q == FSM_HC_START) || (fsm_state_q == FSM_HK_START);
   assign fsm_hash_run = (fsm_state_q == FSM_HC_RUN) || (fsm_state_q == FSM_HK_RUN);
@@ -145,6 +155,9 @@ module puf_kg_fsm
   assign resp_ready_o = fsm_state_q == FSM_RESP;
   assign fsm_rng_xfer = rng_ready_o && rng_valid_i;
   assign fsm_resp_xfer = resp_ready_o && resp_valid_i;
+  assign fsm_last_resp = fsm_count_q == LAST_RESP;
+  // The command's last response word must end a committed group.
+  assign fsm_framing = fsm_resp_xfer && fsm_last_resp && !resp_last_i;
 
   // Timeout: the wait counter is loaded with the limit at the phase's first
   // cycle and at each transfer and counts waiting cycles down; the waiting
@@ -207,8 +220,9 @@ module puf_kg_fsm
         fsm_phase_code = KG_ERR_RNG_TIMEOUT;
       end
       FSM_RESP: begin
-        fsm_phase_err  = fsm_timeout;
-        fsm_phase_code = KG_ERR_RESP_TIMEOUT;
+        // A timeout needs a waiting cycle, FRAMING a transfer: never both.
+        fsm_phase_err  = fsm_timeout || fsm_framing;
+        fsm_phase_code = fsm_timeout ? KG_ERR_RESP_TIMEOUT : KG_ERR_FRAMING;
       end
       FSM_HDR_CMP: begin
         fsm_phase_err  = !fsm_header_ok;
@@ -226,16 +240,30 @@ module puf_kg_fsm
     endcase
   end
 
+  // An alarm in the start cycle is remembered and acts in the first phase's
+  // first cycle, so an alarm is never missed while BUSY.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fsm_alarm_start_q <= 1'b0;
+    end else begin
+      fsm_alarm_start_q <= fsm_start && alarm_i;
+    end
+  end
+
+  assign fsm_alarm = alarm_i || fsm_alarm_start_q;
+
   // Abort before alarm before the phase's own error; either of the first
-  // two replaces the phase's own actions at the ending edge.
-  assign fsm_kill = fsm_busy && (csr_fsm_abort_i || alarm_i);
-  assign fsm_end_error = fsm_kill || (fsm_busy && fsm_phase_err);
+  // two replaces the phase's own actions at the ending edge. An abort
+  // request that finds the FSM idle (the command ended at the edge before)
+  // has no effect.
+  assign fsm_kill = fsm_running && (csr_fsm_abort_i || fsm_alarm);
+  assign fsm_end_error = fsm_kill || (fsm_running && fsm_phase_err);
   assign fsm_complete = (fsm_state_q == FSM_HK_RUN) && kdf_fsm_done_i && !fsm_kill;
 
   always_comb begin
     if (csr_fsm_abort_i) begin
       fsm_err_d = KG_ERR_ABORTED;
-    end else if (alarm_i) begin
+    end else if (fsm_alarm) begin
       fsm_err_d = KG_ERR_HEALTH;
     end else if (fsm_end_error) begin
       fsm_err_d = fsm_phase_code;
@@ -277,7 +305,7 @@ module puf_kg_fsm
         if (enc_rep_parity_valid_i) fsm_state_d = FSM_RESP;
       end
       FSM_RESP: begin
-        if (fsm_resp_xfer && (fsm_count_q == LAST_RESP)) begin
+        if (fsm_resp_xfer && fsm_last_resp) begin
           fsm_state_d = fsm_enroll_cmd ? FSM_HC_START : FSM_DEC_START;
         end
       end
@@ -362,8 +390,9 @@ module puf_kg_fsm
   assign fsm_rep_msg_index_o = fsm_count_q[KG_RNG_IDX_W-1:0];
 
   // Helper buffer. Writes: word 0 cleared at the enrollment's start, the
-  // helper words, the check words and finally the header; an abort or alarm
-  // at the edge drops all but the clear of word 0.
+  // helper words, the check words and finally the header; an error at the
+  // edge (abort, alarm, or FRAMING on the last helper word) drops all but
+  // the clear of word 0.
   assign fsm_word_addr = KG_BUF_ADDR_W'(fsm_count_q) + ADDR_FIRST_HELPER;
   assign fsm_ahead_addr = KG_BUF_ADDR_W'(fsm_count_q) + READ_AHEAD;
 
@@ -398,7 +427,7 @@ module puf_kg_fsm
     end
   end
 
-  assign fsm_buf_wr_o = (fsm_wr && !fsm_kill) || fsm_first_q;
+  assign fsm_buf_wr_o = (fsm_wr && !fsm_kill && !fsm_framing) || fsm_first_q;
 
   // Reads: the header, then each pass reads its first helper word in its
   // start cycle and the next one at each word, then the check words.
@@ -431,7 +460,7 @@ module puf_kg_fsm
   end
 
   assign fsm_buf_rd_o = fsm_rd;
-  assign fsm_buf_sel_o = fsm_busy;
+  assign fsm_buf_sel_o = fsm_running;
 
   // Encoder, decoder and framer strobes.
   assign fsm_enc_start_o = fsm_state_q == FSM_ENC_START;
@@ -471,12 +500,19 @@ module puf_kg_fsm
     endcase
   end
 
+  // In the start cycle STATUS already shows the requested command: BUSY,
+  // its CMD, phase START and no error code.
   always_comb begin
     fsm_csr_status_o = '0;
-    fsm_csr_status_o.busy = fsm_busy;
+    fsm_csr_status_o.busy = fsm_running || fsm_request;
     fsm_csr_status_o.cmd = fsm_cmd_q;
     fsm_csr_status_o.phase = fsm_phase;
     fsm_csr_status_o.err_code = fsm_err_q;
+    if (fsm_start) begin
+      fsm_csr_status_o.cmd = csr_fsm_reconstruct_i ? KG_CMD_RECONSTRUCT : KG_CMD_ENROLL;
+      fsm_csr_status_o.phase = KG_PH_START;
+      fsm_csr_status_o.err_code = KG_ERR_NONE;
+    end
   end
 
 endmodule

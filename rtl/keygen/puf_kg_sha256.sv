@@ -1,7 +1,7 @@
-// SHA-256 compression core, one round per cycle. The message schedule runs two
-// words ahead and h + K + W one round ahead, so every register input passes
-// through a carry-save tree and a single 32-bit add (key generator
-// specification section 8).
+// SHA-256 compression core, one round per cycle, starting a block from the IV,
+// a loaded chaining value or its own. The schedule runs two words ahead and
+// h + K + W one round ahead, so every register input passes through a
+// carry-save tree and a single 32-bit add (key generator specification 8).
 module puf_kg_sha256
   import puf_keygen_pkg::*;
 (
@@ -9,6 +9,8 @@ module puf_kg_sha256
     input  logic                 rst_ni,
     input  logic                 kdf_sha_start_i,
     input  logic                 kdf_sha_first_i,
+    input  logic                 kdf_sha_load_i,
+    input  logic [ KG_KEY_W-1:0] kdf_sha_state_i,
     input  logic                 kdf_sha_word_valid_i,
     input  logic [KG_WORD_W-1:0] kdf_sha_word_i,
     output logic                 sha_kdf_word_ready_o,
@@ -81,6 +83,9 @@ module puf_kg_sha256
   word_t                     sha_pre_q;
   word_t                     sha_pre_d;
   word_t                     sha_k_q;
+  logic    [WORDS-1:0][31:0] sha_state_in;
+  logic    [WORDS-1:0][31:0] sha_start_value;
+  logic                      sha_init;
 
   logic                      sha_load;
   logic                      sha_stall;
@@ -179,10 +184,23 @@ module puf_kg_sha256
   assign sha_a_cs3 = csa3(sha_a_cs2.sum, sha_a_cs2.carry, sha_maj);
   assign sha_e_cs2 = csa3(sha_t1_cs.sum, sha_t1_cs.carry, sha_work_q[IDX_D]);
 
+  // Chaining value at a start: the IV for a message's first block, a loaded
+  // state (a midstate kept by the caller) or the core's own H for the next
+  // block of the same message. The loaded state has H0 in its top word, as
+  // the digest output.
+  always_comb begin
+    for (int i = 0; i < WORDS; i++) begin
+      sha_state_in[i] = kdf_sha_state_i[KG_KEY_W-1-KG_WORD_W*i-:KG_WORD_W];
+    end
+  end
+
+  assign sha_init = kdf_sha_first_i || kdf_sha_load_i;
+  assign sha_start_value = kdf_sha_first_i ? KG_SHA_IV : kdf_sha_load_i ? sha_state_in : sha_hash_q;
+
   always_comb begin
     sha_work_d = sha_work_q;
     if (kdf_sha_start_i) begin
-      sha_work_d = kdf_sha_first_i ? KG_SHA_IV : sha_hash_q;
+      sha_work_d = sha_start_value;
     end else begin
       sha_work_d[IDX_A] = sha_a_cs3.sum + sha_a_cs3.carry;
       sha_work_d[IDX_B] = sha_work_q[IDX_A];
@@ -207,15 +225,15 @@ module puf_kg_sha256
     end
   end
 
-  // Chaining value: IV at the first block's start, H + working variables after
-  // the last round.
+  // Chaining value: IV or the loaded state at a start, H + working variables
+  // after the last round.
   always_comb begin
     for (int i = 0; i < WORDS; i++) begin
-      sha_hash_d[i] = kdf_sha_start_i ? KG_SHA_IV[i] : sha_hash_q[i] + sha_work_q[i];
+      sha_hash_d[i] = kdf_sha_start_i ? sha_start_value[i] : sha_hash_q[i] + sha_work_q[i];
     end
   end
 
-  assign sha_hash_en = (kdf_sha_start_i && kdf_sha_first_i) || sha_final;
+  assign sha_hash_en = (kdf_sha_start_i && sha_init) || sha_final;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,7 +271,8 @@ module puf_kg_sha256
   assign sha_kdf_word_ready_o = sha_load;
   assign sha_kdf_done_o = sha_done_q;
 
-  // Digest H0 .. H7 with H0 in the top word (FIPS 180-4 byte order).
+  // Chaining value H0 .. H7 with H0 in the top word (FIPS 180-4 byte order):
+  // the digest after a message's last block.
   always_comb begin
     for (int i = 0; i < WORDS; i++) begin
       sha_fsm_digest_o[KG_KEY_W-1-KG_WORD_W*i-:KG_WORD_W] = sha_hash_q[i];

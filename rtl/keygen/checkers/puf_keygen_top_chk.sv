@@ -1,8 +1,8 @@
 // Bound checker of the puf_keygen top: the key port is 0 while not valid and
 // valid only after a completed command, no key after an error, every
-// datapath secret zero after a zeroize, and the reconstruction latency from
-// the last response word to the key within the budget of key generator
-// specification section 16. Simulation and formal only.
+// datapath secret zero after a zeroize, and the latency from the last
+// response word to the key within the budget of key generator specification
+// section 16, for both commands. Simulation and formal only.
 module puf_keygen_top_chk
   import puf_keygen_pkg::*;
 #(
@@ -30,8 +30,15 @@ module puf_keygen_top_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // 91 + 136 x SHA_BLOCKS cycles after the edge of the last response word.
-  localparam int unsigned RECON_BUDGET = 91 + 136 * kg_sha_blocks(REP_LEN);
+  // Cycles after the edge of the last response word (section 16), and the
+  // target they are bound by.
+  localparam int unsigned RECON_BUDGET = 227 + 84 * kg_mid_blocks(REP_LEN);
+  localparam int unsigned ENROLL_BUDGET = 142 + 84 * kg_mid_blocks(REP_LEN);
+  localparam int unsigned LATENCY_TARGET = 1000;
+
+  if (RECON_BUDGET > LATENCY_TARGET || ENROLL_BUDGET > LATENCY_TARGET) begin : gen_budget_check
+    $error("key generator latency budget above the 1,000-cycle target");
+  end
 
   logic [11:0] chk_since_resp_q;
 
@@ -64,6 +71,10 @@ module puf_keygen_top_chk
   a_recon_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       key_valid_o
-  ) && fsm_csr_status.cmd == KG_CMD_RECONSTRUCT |-> 32'(chk_since_resp_q) <= RECON_BUDGET);
+  ) && fsm_csr_status.cmd == KG_CMD_RECONSTRUCT |-> 32'(chk_since_resp_q) == RECON_BUDGET);
+  a_enroll_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      key_valid_o
+  ) && fsm_csr_status.cmd == KG_CMD_ENROLL |-> 32'(chk_since_resp_q) == ENROLL_BUDGET);
 
 endmodule

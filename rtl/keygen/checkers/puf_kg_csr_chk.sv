@@ -1,8 +1,8 @@
-// Bound checker of puf_kg_csr: command strobes only in their state and never
-// together, the key clear with every start, interrupt causes set by the end
-// strobes, the interrupt flop, CORRECTIONS cleared at a start and loaded at
-// the decode's end (key generator specification sections 12 and 13).
-// Simulation and formal only.
+// Bound checker of puf_kg_csr: CTRL requests registered one cycle after their
+// write and only in their state, BUSY over a start request, the key clear with
+// every start, interrupt causes and flop, CORRECTIONS cleared at a start edge
+// and loaded at the decode's end (key generator specification sections 10.1,
+// 12, 13). Simulation and formal only.
 module puf_kg_csr_chk
   import puf_keygen_pkg::*;
 (
@@ -36,9 +36,16 @@ module puf_kg_csr_chk
     input kg_corr_reg_t                    csr_corr_q
 );
 
-  logic chk_start;
+  logic         chk_start;
+  logic         chk_wr_ctrl;
+  // Only the command bits of a CTRL write are checked here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  kg_ctrl_reg_t chk_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign chk_start = csr_fsm_enroll_o || csr_fsm_reconstruct_o;
+  assign chk_wr_ctrl = host_csr_req_i.wr && host_csr_req_i.sel == KG_CSR_CTRL;
+  assign chk_ctrl = kg_ctrl_reg_t'(host_csr_req_i.wdata);
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
@@ -58,14 +65,31 @@ module puf_kg_csr_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {csr_fsm_enroll_o, csr_fsm_reconstruct_o, csr_fsm_abort_o}
   ));
-  a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_start |-> !fsm_csr_status_i.busy);
-  a_abort_busy :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_fsm_abort_o |-> fsm_csr_status_i.busy);
-  a_strobe_from_ctrl :
+  // Requests are flops: each follows its CTRL write by one cycle, a start
+  // only from idle, an abort only while busy, and a start request is busy.
+  a_enroll_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_fsm_enroll_o == $past(
+      chk_wr_ctrl && chk_ctrl.enroll && !chk_ctrl.reconstruct && !csr_host_busy_o
+  ));
+  a_reconstruct_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_fsm_reconstruct_o == $past(
+      chk_wr_ctrl && chk_ctrl.reconstruct && !chk_ctrl.enroll && !csr_host_busy_o
+  ));
+  a_abort_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_fsm_abort_o == $past(
+      chk_wr_ctrl && chk_ctrl.abort_cmd && !chk_ctrl.enroll &&
+                             !chk_ctrl.reconstruct && csr_host_busy_o
+  ));
+  a_key_clear_registered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_key_clear_o == $past(
+      chk_wr_ctrl && (chk_ctrl.key_clear || (!csr_host_busy_o &&
+                             (chk_ctrl.enroll != chk_ctrl.reconstruct)))
+  ));
+  a_busy_over_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    chk_start || csr_fsm_abort_o || csr_key_clear_o |->
-    host_csr_req_i.wr && host_csr_req_i.sel == KG_CSR_CTRL);
+    chk_start |-> csr_host_busy_o && fsm_csr_status_i.busy);
+  a_start_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_start |=> !chk_start);
   a_start_clears_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_start |-> csr_key_clear_o);
 

@@ -1,6 +1,7 @@
-// Bound checker of puf_kg_sha256: start only while idle, words taken only in
-// block cycles 0 .. 15, a stall freezes the core, the done strobe follows the
-// final add, and zeroize clears the state. Simulation and formal only.
+// Bound checker of puf_kg_sha256: start only while idle, the start's chaining
+// value (IV, loaded state or its own), words taken only in block cycles 0 ..
+// 15, a stall freezes the core, the done strobe follows the final add, and
+// zeroize clears the state. Simulation and formal only.
 module puf_kg_sha256_chk
   import puf_keygen_pkg::*;
 (
@@ -12,6 +13,8 @@ module puf_kg_sha256_chk
     /* verilator lint_on SYNCASYNCNET */
     input logic                                kdf_sha_start_i,
     input logic                                kdf_sha_first_i,
+    input logic                                kdf_sha_load_i,
+    input logic [ KG_KEY_W-1:0]                kdf_sha_state_i,
     input logic                                kdf_sha_word_valid_i,
     input logic                                sha_kdf_word_ready_o,
     input logic                                sha_kdf_done_o,
@@ -28,9 +31,17 @@ module puf_kg_sha256_chk
   localparam logic [6:0] CHK_LAST_LOAD = 7'd15;
   localparam logic [6:0] CHK_FINAL = 7'd66;
 
-  logic chk_stall;
+  logic                      chk_stall;
+  logic [7:0][KG_WORD_W-1:0] chk_state_words;
 
   assign chk_stall = sha_busy_q && sha_cnt_q <= CHK_LAST_LOAD && !kdf_sha_word_valid_i;
+
+  // The loaded state has H0 in its top word, as the digest output.
+  always_comb begin
+    for (int i = 0; i < 8; i++) begin
+      chk_state_words[i] = kdf_sha_state_i[KG_KEY_W-1-KG_WORD_W*i-:KG_WORD_W];
+    end
+  end
 
   a_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
@@ -38,8 +49,11 @@ module puf_kg_sha256_chk
   ));
   a_first_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) kdf_sha_start_i |-> !$isunknown(
-      kdf_sha_first_i
+      {kdf_sha_first_i, kdf_sha_load_i}
   ));
+  a_first_load_exclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kdf_sha_start_i |-> !(kdf_sha_first_i && kdf_sha_load_i));
   a_start_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) kdf_sha_start_i |-> !sha_busy_q);
   a_count_range :
@@ -71,6 +85,26 @@ module puf_kg_sha256_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     kdf_sha_start_i && kdf_sha_first_i && !fsm_all_zeroize_i
     |=> sha_hash_q == KG_SHA_IV && sha_work_q == KG_SHA_IV);
+  a_load_state :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kdf_sha_start_i && kdf_sha_load_i && !kdf_sha_first_i && !fsm_all_zeroize_i
+    |=> sha_hash_q == $past(
+      chk_state_words
+  ) && sha_work_q == $past(
+      chk_state_words
+  ));
+  a_continue_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    kdf_sha_start_i && !kdf_sha_load_i && !kdf_sha_first_i && !fsm_all_zeroize_i
+    |=> $stable(
+      sha_hash_q
+  ) && sha_work_q == $past(
+      sha_hash_q
+  ));
+  a_digest_is_chain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sha_fsm_digest_o == {sha_hash_q[0], sha_hash_q[1], sha_hash_q[2], sha_hash_q[3],
+                         sha_hash_q[4], sha_hash_q[5], sha_hash_q[6], sha_hash_q[7]});
   a_chain_holds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !kdf_sha_start_i && !(sha_busy_q && sha_cnt_q == CHK_FINAL) && !fsm_all_zeroize_i
