@@ -1,0 +1,52 @@
+// Bound checker of puf_link_arq: frame starts only with the transmitter idle,
+// one-cycle outcome pulses with a TX outcome code, commits only for a claimed
+// buffer (specification section 8).
+module puf_link_arq_chk
+  import puf_link_pkg::*;
+(
+    input logic          clk_i,
+    input logic          rst_ni,
+    input logic          tx_all_busy_i,
+    input logic          rxb_arq_claimed_i,
+    input logic          arq_tx_start_o,
+    // A checker reads only the fields its properties need.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input link_hdr_t     arq_tx_hdr_o,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          arq_rxb_commit_o,
+    input logic          arq_txb_done_o,
+    input link_err_e     arq_txb_status_o,
+    // A checker reads only the fields its properties need.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input link_arq_evt_t arq_csr_evt_o
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // The assertions' disable condition reads the asynchronous reset, which the
+  // unit also uses as a flop reset; this is intended and simulation only.
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arq_tx_start_o |-> !$past(tx_all_busy_i))
+  else $error("puf_link_arq_chk: frame start while the transmitter is busy");
+  a_start_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arq_tx_start_o |=> !arq_tx_start_o);
+  a_start_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arq_tx_start_o |-> (arq_tx_hdr_o.ftype != 2'd0) && (arq_tx_hdr_o.reserved == '0));
+  a_done_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arq_txb_done_o |=> !arq_txb_done_o);
+  a_done_code :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arq_txb_done_o |-> (arq_txb_status_o <= LINK_DISABLED) && (arq_txb_status_o != LINK_LENGTH));
+  a_commit_claimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arq_rxb_commit_o |-> $past(
+      rxb_arq_claimed_i
+  ));
+  a_accept_not_dup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(arq_csr_evt_o.rx_accept && arq_csr_evt_o.rx_dup));
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
