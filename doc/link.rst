@@ -108,8 +108,8 @@ The cycle-level rules below make section 4 precise; they add nothing to it.
   ``cli_tx_valid_i`` in the same cycle.
 * The strobe of a LENGTH message comes in the cycle after its last transfer.
   A message taken while CTRL.EN = 0, or in flight when CTRL.EN is written 0,
-  ends with DISABLED (the strobe within two cycles of the last transfer or of
-  the write). Otherwise the strobe comes at most four cycles after the cycle in
+  ends with DISABLED (the strobe within four cycles of the last transfer or
+  of the write). Otherwise the strobe comes at most four cycles after the cycle in
   which the ACK frame's last bit is decoded (status 0), or after the failure
   of section 8.4 is decided.
 * ``cli_tx_status_o`` holds the last status until the next strobe (0 after
@@ -664,9 +664,10 @@ the line is high). When the count reaches STUCK_LIMIT (register, 2 to 65,535
 bit periods) the line is *stuck*: one STUCK_LOW event, STATUS.STUCK high until
 the line is high again. A legal frame never holds the line low longer than
 1.5 bit periods, so a stuck line is a fault (a short, a dead peer holding the
-line, a PHY failure). At the event: a message in flight fails with STUCK_LOW
-(a frame being sent stops); a pending answer is dropped; the receiver has
-already ended any frame with VIOLATION.
+line, a PHY failure). While STATUS.STUCK is high: a message in flight (also
+one offered while the line is stuck) fails with STUCK_LOW, a frame being sent
+stops, a pending answer is dropped; the receiver has already ended any frame
+with VIOLATION.
 
 9.3 Traffic counters
 --------------------
@@ -753,7 +754,8 @@ An ERR has no effect at all. A request is answered with ERR when it is:
 * a write to a read-only register (ID, STATUS, TX_STATUS, RX_DATA,
   RX_STATUS, the counters, RX_BAUD);
 * a write to a link setting (``RW *``) while CTRL.EN reads 1, or a CTRL write
-  that changes ROUTE or OD while CTRL.EN reads 1;
+  that changes ROUTE or OD while CTRL.EN reads 1, or that changes ROUTE while
+  TX_STATUS.BUSY (a client message under way while disabled);
 * a write of an illegal value: BIT_CYCLES below 16, PREAMBLE below 8,
   TURNAROUND below 2, ACK_TIMEOUT 0, STUCK_LIMIT below 2 (only the field bits
   are checked);
@@ -787,8 +789,8 @@ at any time, also mid-frame; it must be deasserted synchronously to ``clk_i``.
 A client must treat a reset as the loss of its message in flight (it gets no
 strobe).
 
-CTRL.EN written 0 (at the write's edge): the line is released in the next
-cycle; transmitter, receiver, link timers, pending answers and the sequence
+CTRL.EN written 0 (at the write's edge): the line is released within two
+cycles; transmitter, receiver, link timers, pending answers and the sequence
 state return to their reset values; a message in flight ends with DISABLED.
 The settings, counters, ISR, the LFSR, the host's unsent TX bytes and the
 frames already in the RX buffers are kept (the frame being received is
@@ -824,11 +826,12 @@ type                  fields (first field is the most significant)
 ====================  =========================================================
 ``link_hdr_t``        reserved[3:0], sync, seq, ftype[1:0] (the header byte)
 ``link_rx_info_t``    hdr (``link_hdr_t``), length[7:0], crc_ok, format_ok
-``link_rx_evt_t``     violation, cut, length, crc, format, baud (pulses)
-``link_arq_evt_t``    tx_done, no_ack, collision, disabled, overflow,
-                      tx_frame, tx_retry, tx_acked, rx_frame, rx_accept,
-                      rx_dup (pulses)
-``link_csr_req_t``    wr, rd, sel (``link_csr_sel_e``), wdata[31:0]
+``link_rx_evt_t``     violation, cut, length, crc, format (pulses)
+``link_arq_evt_t``    no_ack, collision, disabled, overflow, tx_frame,
+                      tx_retry, tx_acked, rx_frame, rx_accept, rx_dup
+                      (pulses)
+``link_csr_req_t``    wr, rd, sel (``link_csr_sel_e``), code[3:0] (of an
+                      ERR_COUNT access), wdata[31:0]
 ``link_ctrl_reg_t``   CTRL as read and written
 ``link_cfg_t``        bit_cycles, preamble, filter, turnaround, ack_timeout,
                       retry_limit, stuck_limit, open_drain
@@ -876,7 +879,7 @@ cycle. "In cycle c+k" means visible k cycles after the input's cycle c. AW is
   decoded), ``rx_arq_done_o`` (pulse: frame complete, CRC good or bad),
   ``rx_arq_info_o`` (``link_rx_info_t``, valid with done),
   ``rx_rxb_wr_o``, ``rx_rxb_wr_idx_o[AW-1:0]``, ``rx_rxb_wr_data_o[7:0]``
-  (one write per payload byte, the byte's index in the frame),
+  (one write per payload byte, with its index in the payload),
   ``rx_csr_evt_o`` (``link_rx_evt_t``), ``rx_csr_baud_o[17:0]``. Done, start,
   writes and events in the cycle after the deciding edge.
 
@@ -888,15 +891,15 @@ cycle. "In cycle c+k" means visible k cycles after the input's cycle c. AW is
   ``txb_tx_rd_data_i[7:0]``. Outputs: ``tx_txb_rd_o``,
   ``tx_txb_rd_idx_o[AW-1:0]`` (the data is read one cycle later),
   ``link_tx_o``, ``link_oe_o`` (flops), ``tx_all_busy_o`` (from the start
-  pulse's cycle to the done or collision pulse), ``tx_arq_done_o``,
+  pulse's cycle to the cycle before the done or collision pulse), ``tx_arq_done_o``,
   ``tx_arq_collision_o`` (pulses). A start in cycle c drives the first slot
   from cycle c+1.
 
-``puf_link_arq`` (parameters MAX_PAYLOAD, ROLE)
+``puf_link_arq`` (parameter ROLE)
   Settings ``csr_arq_en_i``, ``csr_arq_bit_cycles_i``,
   ``csr_arq_turnaround_i[7:0]``, ``csr_arq_ack_timeout_i[15:0]``,
   ``csr_arq_retry_limit_i[3:0]``; ``line_all_level_i``, ``line_all_edge_i``,
-  ``line_all_stuck_evt_i``; ``rx_arq_active_i``, ``rx_arq_done_i``,
+  ``line_all_stuck_i`` (the level); ``rx_arq_active_i``, ``rx_arq_done_i``,
   ``rx_arq_info_i``; ``rxb_arq_claimed_i`` (a buffer is claimed for the frame
   under way); ``txb_arq_ready_i`` (a message waits, a level until its done),
   ``txb_arq_len_i[7:0]``; ``tx_all_busy_i``, ``tx_arq_done_i``,
@@ -907,7 +910,7 @@ cycle. "In cycle c+k" means visible k cycles after the input's cycle c. AW is
   ``arq_csr_seq_o``, ``arq_csr_sync_o``. Sections 6.4 and 8.
 
 ``puf_link_txbuf`` (parameter MAX_PAYLOAD)
-  ``csr_txb_en_i``, ``csr_txb_route_i``; client ``cli_tx_valid_i``,
+  ``csr_txb_route_i``; client ``cli_tx_valid_i``,
   ``cli_tx_data_i``, ``cli_tx_last_i``, ``cli_tx_ready_o``,
   ``cli_tx_done_o``, ``cli_tx_status_o``; host ``csr_txb_wr_i`` with
   ``csr_txb_wdata_i[7:0]``, ``csr_txb_send_i``, ``csr_txb_clear_i`` (pulses of
@@ -930,7 +933,7 @@ cycle. "In cycle c+k" means visible k cycles after the input's cycle c. AW is
   next byte is always in the RAM's read register, so RX_DATA and the client
   stream need no wait state.
 
-``puf_link_host_if``
+``puf_link_host_if`` (parameter MAX_PAYLOAD)
   ``wb_*``; ERR inputs ``csr_host_ctrl_i`` (``link_ctrl_reg_t``),
   ``txb_all_busy_i``, ``txb_host_count_i``, ``rxb_all_frames_i``;
   ``host_csr_req_o`` (``link_csr_req_t``, legal accesses only,
