@@ -167,6 +167,11 @@ self-test run, and start the controller's program again only after
 controller while ``selftest_busy_o`` is high, and never start a self-test
 while the controller runs.
 
+A controller that goes on launching after a conflict can also meet the
+release: if its next launch rises at edge R itself, the macro sees the
+challenge change and launch rise at the same edge, outside the macro contract.
+The host rule above (discard that run) covers this too.
+
 A controller launch while OWNER = 0 (the run waiting in ACQUIRE) is not a
 conflict: the controller's evaluation runs on the macro and the self-test
 waits for the hand-over condition.
@@ -804,8 +809,9 @@ ram (``puf_ram_1r1w``). All units take ``clk_i`` and ``rst_ni``.
   csr_host_stage_done_o``; ``selftest_auto_i``; ``csr_seq_start_o,
   csr_seq_abort_o`` (flops, cycle A); ``csr_all_cfg_o`` (``st_cfg_t``);
   ``seq_csr_status_i`` (``st_status_t``), ``seq_csr_done_i`` (edge R of a run
-  without error), ``seq_csr_error_i`` (latch edge); ``cnt_csr_counts_i``
-  (``st_counts_t``), ``seq_csr_evals_i``; ``irq_o``.
+  without error), ``seq_csr_error_i`` (latch edge); ``cnt_csr_cause_i``
+  (``st_tests_t``), ``cnt_csr_counts_i`` (``st_counts_t``),
+  ``seq_csr_evals_i``; ``irq_o``.
 
 ``puf_selftest_lfsr #(N_STAGES)``
   ``seq_lfsr_load_i`` (window = SEED), ``csr_lfsr_seed_i[126:0]``,
