@@ -619,7 +619,9 @@ begins from one of three chaining values:
 
 ``kdf_sha_first_i``, ``kdf_sha_load_i`` and ``kdf_sha_state_i`` are sampled
 only at a start. With ``kdf_sha_load_i`` held low the core behaves exactly as
-before the load was added (a message from IV, block after block). The chaining
+before the load was added (a message from IV, block after block); both new
+inputs have the port default 0, so an instance that leaves them unconnected
+(a bench of the earlier interface) gets that behaviour. The chaining
 value changes only at a start with first or load, at the final add of a block
 (cycle c+67) and at zeroize (to 0); it holds otherwise, so a digest or midstate
 may be read at any time until then.
@@ -1198,7 +1200,8 @@ signal named for one destination may fan out to others, as listed.
   and to kdf as ``sha_kdf_chain_i``), ``fsm_all_zeroize_i``. At a start:
   first selects the IV, load selects ``kdf_sha_state_i`` (same layout as the
   digest), neither continues from H; first and load never together (section
-  8).
+  8). ``kdf_sha_load_i`` and ``kdf_sha_state_i`` default to 0 when left
+  unconnected.
 
 ``puf_kg_kdf #(REP_LEN)``
   ``fsm_kdf_start_i, fsm_kdf_msg_i, csr_kdf_key_id_i[23:0],

@@ -9,8 +9,10 @@ module puf_kg_sha256
     input  logic                 rst_ni,
     input  logic                 kdf_sha_start_i,
     input  logic                 kdf_sha_first_i,
-    input  logic                 kdf_sha_load_i,
-    input  logic [ KG_KEY_W-1:0] kdf_sha_state_i,
+    // Left unconnected, the load defaults off and the core starts only from
+    // the IV or its own chaining value, as it did before the load was added.
+    input  logic                 kdf_sha_load_i = 1'b0,
+    input  logic [ KG_KEY_W-1:0] kdf_sha_state_i = '0,
     input  logic                 kdf_sha_word_valid_i,
     input  logic [KG_WORD_W-1:0] kdf_sha_word_i,
     output logic                 sha_kdf_word_ready_o,
