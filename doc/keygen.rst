@@ -73,7 +73,7 @@ W_BITS          255 x REP_LEN        1,275      response bits used
 RESP_WORDS      8 x REP_LEN          40         response words taken (256 x REP_LEN bits)
 HELPER_WORDS    RESP_WORDS + 3       43         helper buffer words (header, helper, check)
 MID_BLOCKS      (REP_LEN - 1) / 2    2          whole 512-bit blocks of w hashed into the midstate
-SHA_BLOCKS      MID_BLOCKS + 1       3          SHA-256 blocks of the check message M_C
+SHA_BLOCKS      MID_BLOCKS + 1       3          blocks of each padded message (section 4.5)
 MSG_BITS        32 x (RESP_WORDS+1)  1,312      length of M_C and of M_K before padding
 ==============  ===================  =========  =========================================
 
@@ -282,8 +282,8 @@ SHA-256 digests of the messages above; V is only how they are computed.
   did before.
 * The final block itself also holds 256 secret bits (the last 8 w words). At
   REP_LEN 1, V is the public IV and the whole of w is in that block: then each
-  value is SHA-256 of w with its own domain byte in a single block, exactly as
-  in the previous layout.
+  value is SHA-256 of w with its own domain byte in a single block, as in the
+  previous layout (which put the domain byte first).
 * SHA-256's length extension needs the full 256-bit chaining value after a
   message; the helper data shows 64 bits of one digest, and M_K is not an
   extension of M_C (they differ before the padding). An attacker who does not
