@@ -1,8 +1,12 @@
 #!/usr/bin/env python3
-"""List the lines of the controller's RTL units on which a one-line fault may
-be planted, one 'file:line' per line, in file-list order.
+"""List the lines of a block's RTL units on which a one-line fault may be
+planted, one 'file:line' per line, in file-list order.
 
-Units: every file of rtl/sojourn_puf.f (rtl/puf_*.sv and rtl/sojourn_puf.sv).
+Usage: eligible_lines.py [FILE_LIST [--exclude FILE ...]]
+Units: every file of FILE_LIST, by default rtl/sojourn_puf.f (the controller:
+rtl/puf_*.sv and rtl/sojourn_puf.sv); a companion block names its own list
+(rtl/health/puf_health.f, rtl/keygen/puf_keygen.f) and excludes the shared
+files that belong to the controller's draw (rtl/puf_ram_1r1w.sv).
 A line is eligible when it holds logic that runs in operation: a continuous or
 procedural assignment, a flop update, a condition, a case item or selector, a
 loop header of combinational logic, or a continuation line of one of these.
@@ -89,8 +93,13 @@ def eligible(path):
 
 
 def main():
-    files = [l.strip() for l in (ROOT / "rtl/sojourn_puf.f").read_text().splitlines()
-             if l.strip() and not l.startswith("#")]
+    args = sys.argv[1:]
+    flist = args.pop(0) if args and args[0] != "--exclude" else "rtl/sojourn_puf.f"
+    excluded = set(args[1:]) if args[:1] == ["--exclude"] else set()
+    if args and args[0] != "--exclude":
+        raise SystemExit(__doc__)
+    files = [l.strip() for l in (ROOT / flist).read_text().splitlines()
+             if l.strip() and not l.startswith("#") and l.strip() not in excluded]
     for rel in files:
         for number in eligible(ROOT / rel):
             print(f"{rel}:{number}")

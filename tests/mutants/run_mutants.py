@@ -1,19 +1,26 @@
 #!/usr/bin/env python3
-"""Mutation check of the controller's benches (tests/mutants/mutants.tsv).
+"""Mutation check of the benches: one table of deliberate one-line faults per
+block, tests/mutants/mutants.tsv (controller), health.tsv (puf_health) and
+keygen.tsv (puf_keygen).
 
 Each row is a deliberate one-line fault. It is applied to a copy of rtl/ in
 build/mutants/<id>/ (rtl/ itself is never written), the named bench is built
-against the copy and the named run is run. A mutant counts as killed only when
+against the copy and the named run is run. A controller row names its bench
+as tests/tb/unit/<bench> or top; a companion row names a folder under
+tests/tb/<block>/ (top, unit/rep, ...), then the run. A mutant counts as killed only when
 the run fails by a check: TEST FAILED, an assertion, a %Error of the bench or
 its checkers, or the bench's cycle watchdog. A build error, a wall-clock
 time-out or a run that fails without a check's message fails the target. Each
 named run is also built and run once on an unmutated copy, which must pass. A
 waived row is instead checked equivalent by its eqy script on the mutated copy.
 
-Usage: run_mutants.py [--jobs N] [--ids M01,M02] [--explore]
+Prints one line per row and per block, then 'N passed, N failed'.
+
+Usage: run_mutants.py [--jobs N] [--ids M01,H02] [--blocks health,keygen] [--explore [--reuse]]
   --explore  for the selected rows, run every run of the named bench variant
              on the mutant and print each result (to choose the fastest
-             killing run); no verdict.
+             killing run); no verdict. With --reuse, a mutant binary left by
+             an earlier run of the same row is run again without a rebuild.
 """
 import argparse
 import concurrent.futures as cf
@@ -27,7 +34,14 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
-TABLE = ROOT / "tests" / "mutants" / "mutants.tsv"
+MUTANTS = ROOT / "tests" / "mutants"
+# Block, its table, and the folder of its benches (None: the controller's
+# tests/tb/unit/<bench> and tests/tb/top).
+TABLES = [
+    ("controller", MUTANTS / "mutants.tsv", None),
+    ("health", MUTANTS / "health.tsv", ROOT / "tests" / "tb" / "health"),
+    ("keygen", MUTANTS / "keygen.tsv", ROOT / "tests" / "tb" / "keygen"),
+]
 OUT = ROOT / "build" / "mutants"
 RUN_TIMEOUT_S = 300
 EQY_TIMEOUT_S = 300
@@ -57,9 +71,9 @@ def bench_flags():
     return flags
 
 
-def read_table():
+def read_table(block, table):
     rows = []
-    for number, line in enumerate(TABLE.read_text().splitlines(), start=1):
+    for number, line in enumerate(table.read_text().splitlines(), start=1):
         if not line.strip() or line.startswith("#"):
             continue
         fields = line.split("\t")
@@ -68,21 +82,31 @@ def read_table():
         if len(fields) == len(COLUMNS) - 1:
             fields.append("")
         if len(fields) != len(COLUMNS):
-            raise SystemExit(f"mutants.tsv line {number}: {len(fields)} fields")
+            raise SystemExit(f"{table.name} line {number}: {len(fields)} fields")
         row = dict(zip(COLUMNS, fields))
         row["line"] = int(row["line"])
+        row["block"] = block
         rows.append(row)
     return rows
 
 
-def bench_folder(bench):
+def bench_folder(block, bench):
+    for name, _, base in TABLES:
+        if name == block and base is not None:
+            return base / bench
     return ROOT / "tests" / "tb" / ("top" if bench == "top" else f"unit/{bench}")
 
 
-def lookup_run(test):
+def split_test(test):
+    """'<bench>/<run>' -> (bench, run); the bench may hold a slash (unit/rep)."""
+    bench, _, run_name = test.rpartition("/")
+    return bench, run_name
+
+
+def lookup_run(block, test):
     """'bench/run' -> (bench, folder, variant, plusargs)."""
-    bench, _, run_name = test.partition("/")
-    folder = bench_folder(bench)
+    bench, run_name = split_test(test)
+    folder = bench_folder(block, bench)
     for line in (folder / "runs.txt").read_text().splitlines():
         fields = line.split()
         if len(fields) >= 2 and not fields[0].startswith("#") and fields[1] == run_name:
@@ -128,12 +152,13 @@ def apply_fault(work, row):
 
 
 def build(work, folder, variant, flags):
-    mdir = work / f"obj_{folder.name}_{variant}"
-    flist = work / f"build_{folder.name}_{variant}.f"
+    tag = "_".join(folder.relative_to(ROOT / "tests" / "tb").parts)
+    mdir = work / f"obj_{tag}_{variant}"
+    flist = work / f"build_{tag}_{variant}.f"
     flist.write_text(retarget((folder / f"build_{variant}.f").read_text(), work))
     cmd = ["verilator", *[f"-I{work / 'rtl'}" if f == "-Irtl" else f for f in flags],
            "--Mdir", str(mdir), "-o", "Vtb", "-f", str(flist)]
-    log = work / f"build_{folder.name}_{variant}.log"
+    log = work / f"build_{tag}_{variant}.log"
     with open(log, "w") as handle:
         rc = subprocess.call(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
     ok = rc == 0 and (mdir / "Vtb").exists()
@@ -192,7 +217,7 @@ def mutant_task(row, flags):
     if row["waiver"]:
         ok, detail = equivalence(work, row)
         return ("WAIVED" if ok else "FAIL"), detail
-    bench, folder, variant, plusargs = lookup_run(row["test"])
+    bench, folder, variant, plusargs = lookup_run(row["block"], row["test"])
     binary, blog = build(work, folder, variant, flags)
     if binary is None:
         return "FAIL", f"build error (not a kill), log {blog.relative_to(ROOT)}"
@@ -204,32 +229,36 @@ def mutant_task(row, flags):
     return "FAIL", detail
 
 
-def baseline_task(bench, variant, runs, flags):
+def baseline_task(block, bench, variant, runs, flags):
     """Unmutated copy: build once, every named run of this variant must pass."""
-    work = OUT / f"base_{bench}_{variant}"
+    folder = bench_folder(block, bench)
+    tag = "_".join(folder.relative_to(ROOT / "tests" / "tb").parts)
+    work = OUT / f"base_{tag}_{variant}"
     copy_rtl(work)
-    folder = bench_folder(bench)
     binary, blog = build(work, folder, variant, flags)
     if binary is None:
         return {r: (False, f"baseline build error, log {blog.relative_to(ROOT)}") for r in runs}
     results = {}
     for run_name in runs:
-        _, _, _, plusargs = lookup_run(f"{bench}/{run_name}")
+        _, _, _, plusargs = lookup_run(block, f"{bench}/{run_name}")
         verdict, detail = run(binary, plusargs, work / f"{run_name}.log")
         results[run_name] = (verdict == "pass", detail)
     return results
 
 
-def explore_task(row, flags):
+def explore_task(row, flags, reuse):
     work = OUT / row["id"]
-    copy_rtl(work)
-    stale = apply_fault(work, row)
-    if stale:
-        return [stale]
-    bench, folder, variant, _ = lookup_run(row["test"])
-    binary, blog = build(work, folder, variant, flags)
-    if binary is None:
-        return [f"build error, log {blog}"]
+    bench, folder, variant, _ = lookup_run(row["block"], row["test"])
+    tag = "_".join(folder.relative_to(ROOT / "tests" / "tb").parts)
+    binary = work / f"obj_{tag}_{variant}" / "Vtb"
+    if not (reuse and binary.exists()):
+        copy_rtl(work)
+        stale = apply_fault(work, row)
+        if stale:
+            return [stale]
+        binary, blog = build(work, folder, variant, flags)
+        if binary is None:
+            return [f"build error, log {blog}"]
     lines = []
     for line in (folder / "runs.txt").read_text().splitlines():
         fields = line.split()
@@ -241,14 +270,34 @@ def explore_task(row, flags):
     return lines
 
 
+def heavy(block, bench):
+    """Benches with the longest builds, started first."""
+    if block == "controller":
+        return bench in ("top", "host", "sequencer", "stage_ctrl")
+    return bench in ("top", "ctrl")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--ids", default="")
+    parser.add_argument("--blocks", default="")
     parser.add_argument("--explore", action="store_true")
+    parser.add_argument("--reuse", action="store_true")
     args = parser.parse_args()
     flags = bench_flags()
-    rows = read_table()
+    blocks = [name for name, _, _ in TABLES]
+    if args.blocks:
+        blocks = args.blocks.split(",")
+    rows = []
+    missing = []
+    for block, table, _ in TABLES:
+        if block not in blocks:
+            continue
+        if not table.exists():
+            missing.append(f"FAIL {block}: no table {table.relative_to(ROOT)}")
+            continue
+        rows += read_table(block, table)
     if args.ids:
         wanted = set(args.ids.split(","))
         rows = [r for r in rows if r["id"] in wanted]
@@ -256,7 +305,7 @@ def main():
     OUT.mkdir(parents=True, exist_ok=True)
     with cf.ThreadPoolExecutor(max(1, args.jobs)) as pool:
         if args.explore:
-            futures = {pool.submit(explore_task, r, flags): r for r in rows}
+            futures = {pool.submit(explore_task, r, flags, args.reuse): r for r in rows}
             for future in cf.as_completed(futures):
                 row = futures[future]
                 print(f"{row['id']} {row['file']}:{row['line']}", *future.result(), sep="\n")
@@ -264,32 +313,46 @@ def main():
         named = {}
         for row in rows:
             if not row["waiver"]:
-                bench, _, variant, _ = lookup_run(row["test"])
-                named.setdefault((bench, variant), set()).add(row["test"].partition("/")[2])
+                bench, _, variant, _ = lookup_run(row["block"], row["test"])
+                named.setdefault((row["block"], bench, variant), set()).add(
+                    split_test(row["test"])[1])
         # Largest benches first, so that the long builds start at once.
-        base_f = {pool.submit(baseline_task, b, v, sorted(r), flags): (b, v)
-                  for (b, v), r in sorted(named.items(), key=lambda kv: kv[0][0] not in
-                                          ("top", "host", "sequencer", "stage_ctrl"))}
+        base_f = {pool.submit(baseline_task, k, b, v, sorted(r), flags): (k, b, v)
+                  for (k, b, v), r in sorted(named.items(), key=lambda kv: not heavy(*kv[0][:2]))}
         mut_f = {pool.submit(mutant_task, r, flags): r
-                 for r in sorted(rows, key=lambda r: r["test"].split("/")[0] not in
-                                 ("top", "host", "sequencer", "stage_ctrl"))}
+                 for r in sorted(rows, key=lambda r: not heavy(r["block"],
+                                                                split_test(r["test"])[0]))}
         base = {}
-        for future, (bench, variant) in base_f.items():
+        for future, (block, bench, variant) in base_f.items():
             for run_name, result in future.result().items():
-                base[f"{bench}/{run_name}"] = result
+                base[(block, f"{bench}/{run_name}")] = result
         results = {mut_f_row["id"]: fut.result() for fut, mut_f_row in mut_f.items()}
     passed = failed = 0
-    for test, (ok, detail) in sorted(base.items()):
-        print(f"{'BASELINE-PASS' if ok else 'BASELINE-FAIL'} {test}: {detail}")
+    for (block, test), (ok, detail) in sorted(base.items()):
+        print(f"{'BASELINE-PASS' if ok else 'BASELINE-FAIL'} {block} {test}: {detail}")
+    tally = {}
     for row in rows:
         status, detail = results[row["id"]]
-        if status == "KILLED" and not base.get(row["test"], (False, ""))[0]:
+        if status == "KILLED" and not base.get((row["block"], row["test"]), (False, ""))[0]:
             status, detail = "FAIL", f"unmutated run {row['test']} does not pass; {detail}"
         good = status in ("KILLED", "WAIVED")
         passed += good
         failed += not good
+        count = tally.setdefault(row["block"], {"rows": 0, "control": 0})
+        count["rows"] += 1
+        count["control"] += row["class"] == "control"
+        count[status] = count.get(status, 0) + 1
         print(f"{status} {row['id']} {row['class']} {row['file']}:{row['line']} "
               f"{row['test']}: {detail}")
+    for line in missing:
+        print(line)
+        failed += 1
+    for block in blocks:
+        if block in tally:
+            count = tally[block]
+            print(f"{block}: {count['rows']} mutants ({count['control']} control): "
+                  f"{count.get('KILLED', 0)} killed, {count.get('WAIVED', 0)} equivalent by eqy, "
+                  f"{count.get('SURVIVED', 0)} survived, {count.get('FAIL', 0)} failed")
     print(f"wall time {time.time() - start:.0f} s with {args.jobs} jobs")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
