@@ -552,8 +552,9 @@ DELAY_LIMIT     [256, 1016]             UNREL0 632 .. 947, UNREL1 724 .. 993 ove
                                         chips; the bounds catch a screen that never or always
                                         fires
 STAGE_CFG       K_S = 1,024, FLOOR 1,   FIRST = min(N_STAGES-1, 38 + N_STAGES/8) (46 at 64):
-                FIRST (formula)         false fail 9e-6 per run at FIRST 45 over 20,000 chips
-                                        at 64, below 1e-5 at 96 (FIRST 50) and 128 (FIRST 54)
+                FIRST (formula)         false fail 9e-6 per run already at FIRST 45 (20,000
+                                        chips at 64); below 1e-5 at 96 (FIRST 50) and 128
+                                        (FIRST 54)
 SEED0 .. SEED3  0x9E37_79B9,            any non-zero value; these are fixed so that every
                 0x7F4A_7C15,            chip runs the same challenges after reset
                 0xF39C_C060,
@@ -562,7 +563,10 @@ SEED0 .. SEED3  0x9E37_79B9,            any non-zero value; these are fixed so t
 
 Estimated false-fail rate of a reset-default run of a healthy chip at
 N_STAGES = 64: about 1e-5 per run, dominated by STAGE; at N_STAGES = 128
-below that. The delay offsets 10 and 12 are matched to a chain of about 64
+below that. As a direct check, the BIAS, DELAY and STAGE verdicts of the
+reset configuration were computed by the same program for 3,000 further
+chips at N_STAGES = 64 (``chip_seed`` 0x77770000 + c, random challenges):
+none failed. The delay offsets 10 and 12 are matched to a chain of about 64
 stages; at fewer stages the chip's delay spread (sigma about sqrt(n+1)) falls
 toward the offsets, most evaluations become unreliable and the defaults lose
 their margin: at N_STAGES = 48 the DELAY difference has mean 69, sd 12.8
