@@ -803,7 +803,11 @@ off, and client messages are taken and end with DISABLED.
 * Bit rates from ``f_clk / 65,535`` to ``f_clk / 16``: 25 Mbit/s at
   400 MHz.
 * Frames back to back: the next DATA frame starts TURNAROUND bit periods
-  after the ACK's last bit (section 8.7), with no further gap.
+  after the ACK's last bit (section 8.7), with no further gap, once the next
+  message is in the TX buffer. The one TX buffer is filled after the previous
+  message's strobe, at one byte per cycle, so a client message of n bytes
+  adds a gap only when ``n + 8`` cycles exceed ``TURNAROUND x BIT_CYCLES``
+  (at BIT_CYCLES 16 and TURNAROUND 2, messages above 24 bytes).
 * Client streams at one byte per cycle in both directions.
 * 400 MHz on ASAP7 at the slow corner: counters and timers are 16 bits (the
   edge interval 17, the auto-baud sum 18); every compare that selects a state
@@ -887,7 +891,7 @@ cycle. "In cycle c+k" means visible k cycles after the input's cycle c. AW is
   ``csr_tx_en_i``, ``csr_tx_bit_cycles_i``, ``csr_tx_preamble_i[7:0]``,
   ``csr_tx_open_drain_i``; ``line_all_level_i``; ``arq_tx_start_i`` (pulse),
   ``arq_tx_hdr_i`` (``link_hdr_t``), ``arq_tx_len_i[7:0]`` (held from the
-  start to done), ``arq_tx_stop_i`` (pulse: stop and release);
+  start to done), ``arq_tx_stop_i`` (level: stop and release while high);
   ``txb_tx_rd_data_i[7:0]``. Outputs: ``tx_txb_rd_o``,
   ``tx_txb_rd_idx_o[AW-1:0]`` (the data is read one cycle later),
   ``link_tx_o``, ``link_oe_o`` (flops), ``tx_all_busy_o`` (from the start

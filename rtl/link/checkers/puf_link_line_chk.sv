@@ -19,8 +19,11 @@ module puf_link_line_chk (
       ##1 (line_all_edge_o == (line_all_level_o != $past(
       line_all_level_o
   ))));
+  // The stuck flag is registered from the filtered level, one cycle behind it.
   a_stuck_is_low :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) line_all_stuck_o |-> !line_all_level_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) line_all_stuck_o |-> !$past(
+      line_all_level_o
+  ));
   a_stuck_evt_rise :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       line_all_stuck_evt_o |-> line_all_stuck_o && !$past(
