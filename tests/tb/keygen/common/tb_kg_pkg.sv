@@ -26,6 +26,11 @@ package tb_kg_pkg;
     input chandle h,
     input int word
   );
+  import "DPI-C" function void kg_dpi_push_resp_last(
+    input chandle h,
+    input int word,
+    input int last
+  );
   import "DPI-C" function void kg_dpi_set_event(
     input chandle h,
     input int code,
@@ -73,6 +78,10 @@ package tb_kg_pkg;
     input chandle h,
     input int msg,
     input int q
+  );
+  import "DPI-C" function void kg_dpi_midstate(
+    input chandle h,
+    output bit [255:0] v
   );
   import "DPI-C" function void kg_dpi_sha256_clear();
   import "DPI-C" function void kg_dpi_sha256_byte(input int value);

@@ -14,11 +14,17 @@ module tb_keygen
 
   localparam int unsigned RespWords = 8 * REP_LEN;
   localparam int unsigned HelperWords = RespWords + 3;
-  localparam int unsigned ShaBlocks = (REP_LEN + 1) / 2;
+  localparam int unsigned MidBlocks = (REP_LEN - 1) / 2;
+  localparam int unsigned ShaBlocks = MidBlocks + 1;
   localparam int unsigned WBits = 255 * REP_LEN;
-  // Section 16: last response word (edge T) to the first key_valid cycle.
-  localparam int unsigned ReconLatency = 91 + 136 * ShaBlocks;
-  localparam int unsigned EnrollLatency = 6 + 136 * ShaBlocks;
+  // Sections 10.5 and 16: HASH_CHECK and HASH_KEY lengths, and the schedule
+  // from the last response word (edge T) to the first key_valid cycle.
+  localparam int unsigned HashCheckCycles = 2 + 68 * ShaBlocks;
+  localparam int unsigned HashKeyCycles = 70 + 16 * MidBlocks;
+  localparam int unsigned ReconLatency = 227 + 84 * MidBlocks;
+  localparam int unsigned EnrollLatency = 142 + 84 * MidBlocks;
+  // The requirement: at most 1,000 cycles at every REP_LEN, both commands.
+  localparam int unsigned LatencyTarget = 1000;
 
   localparam bit [11:0] AdrId = 12'h000;
   localparam bit [11:0] AdrParam = 12'h004;
@@ -45,6 +51,9 @@ module tb_keygen
   localparam int ErrRngTimeout = 5;
   localparam int ErrHealth = 6;
   localparam int ErrAborted = 7;
+  localparam int ErrFraming = 8;
+  // Bench event code: a reset instead of an alarm or abort.
+  localparam int EvReset = 100;
   localparam int PhHeader = 1;
   localparam int PhRng = 2;
   localparam int PhEncode = 3;
@@ -53,6 +62,7 @@ module tb_keygen
   localparam int PhHashCheck = 6;
   localparam int PhCheck = 7;
   localparam int PhHashKey = 8;
+  localparam int PhStart = 9;
 
   logic           clk = 1'b0;
   logic           rst_ni = 1'b0;
@@ -72,7 +82,7 @@ module tb_keygen
   logic           resp_valid;
   logic           resp_ready;
   logic   [ 31:0] resp_data;
-  logic           resp_last = 1'b0;
+  logic           resp_last;
   logic           rng_valid;
   logic           rng_ready;
   logic   [ 31:0] rng_data;
@@ -131,7 +141,8 @@ module tb_keygen
       .cycle_i(cycle_q),
       .ready_i(rng_ready),
       .valid_o(rng_valid),
-      .data_o (rng_data)
+      .data_o (rng_data),
+      .last_o ()
   );
 
   tb_kg_stream_src u_resp (
@@ -139,7 +150,8 @@ module tb_keygen
       .cycle_i(cycle_q),
       .ready_i(resp_ready),
       .valid_o(resp_valid),
-      .data_o (resp_data)
+      .data_o (resp_data),
+      .last_o (resp_last)
   );
 
   always #1.25 clk = ~clk;
@@ -224,9 +236,13 @@ module tb_keygen
     end
   end
 
+  // alarm_pulse: the armed alarm is high for its one cycle only.
+  bit alarm_pulse = 1'b0;
+
   always @(posedge clk) begin
     #0.1;
     if (alarm_target >= 0 && cycle_q == alarm_target) alarm = 1'b1;
+    else if (alarm_pulse && alarm_target >= 0 && cycle_q == alarm_target + 1) alarm = 1'b0;
   end
 
   // ---- host access helpers ---------------------------------------------
@@ -369,11 +385,18 @@ module tb_keygen
     longint    event_offset;     // cycles after the anchor (see run_command)
     // Event anchor: 0 start acceptance, 1 sixth rng transfer, 2 last
     // response transfer, 3 and 4 the rng or response stream waiting after
-    // its event_transfers words (ready high, no more words offered).
+    // its event_transfers words (ready high, no more words offered). The
+    // event acts in cycle anchor + event_offset: the alarm is high there, the
+    // abort was accepted in the cycle before, the reset is asserted there.
     int        anchor;
     bit        alarm_at_start;
     bit [31:0] rng_timeout;
     bit [31:0] resp_timeout;
+    bit        lasts[$];         // resp_last_i per word (default: see run_command)
+    int        last_gap;         // hold the last response word this many cycles
+    bit        also_alarm;       // an alarm in the abort's effect cycle as well
+    bit        model_no_event;   // the event comes too late to act (model runs plain)
+    bit        clear_at_load;    // a KEY_CLEAR acts at the key's loading edge
   } cmd_t;
 
   // Results of the last command.
@@ -393,20 +416,25 @@ module tb_keygen
     c.alarm_at_start = 1'b0;
     c.rng_timeout = 32'd0;
     c.resp_timeout = 32'd0;
+    c.last_gap = 0;
+    c.also_alarm = 1'b0;
+    c.model_no_event = 1'b0;
+    c.clear_at_load = 1'b0;
     if (cmd == 0) repeat (6) c.rng.push_back(tb_kg_word(seed_state));
     return c;
   endfunction
 
   // The true key of w for a KEY_ID: SHA-256 of M_K over the enrolled w,
-  // computed from the message bytes of section 4.5 by the model's hash.
+  // computed from the message bytes of section 4.5 (the w bytes, then 0x02
+  // and KEY_ID) by the model's byte-string hash, not its midstate path.
   function automatic bit [255:0] true_key(input bit [31:0] w[], input bit [23:0] key_id);
     bit [255:0] d;
     kg_dpi_sha256_clear();
+    foreach (w[j]) for (int k = 0; k < 4; k++) kg_dpi_sha256_byte(int'(w[j][8*k+:8]));
     kg_dpi_sha256_byte(2);
     kg_dpi_sha256_byte(int'(key_id[23:16]));
     kg_dpi_sha256_byte(int'(key_id[15:8]));
     kg_dpi_sha256_byte(int'(key_id[7:0]));
-    foreach (w[j]) for (int k = 0; k < 4; k++) kg_dpi_sha256_byte(int'(w[j][8*k+:8]));
     kg_dpi_sha256_digest(d);
     return d;
   endfunction
@@ -430,6 +458,32 @@ module tb_keygen
     end
   end
 
+  // Helpers of run_command_body that must not live in its frame: the held
+  // last response word, a start issued in the background, the anchor's
+  // word count.
+  int last_gap_req = 0;
+  int wait_transfers = 0;
+  bit async_start_req = 1'b0;
+  bit [31:0] async_start_data = 32'h0;
+
+  // Armed as the word before the last transfers (the source counts it at
+  // that cycle's falling edge, before it drives the next cycle).
+  always @(u_resp.transfers) begin
+    if (last_gap_req > 0 && u_resp.transfers == RespWords - 1) begin
+      u_resp.gap_next = last_gap_req;
+      last_gap_req = 0;
+    end
+  end
+
+  initial begin
+    forever begin
+      wb_rsp_t start_rsp;
+      wait (async_start_req);
+      async_start_req = 1'b0;
+      u_wb.write(AdrCtrl, async_start_data, 4'hF, start_rsp);
+    end
+  end
+
   task automatic run_command(input cmd_t c, input bit check_buffer, input string what);
     int unsigned target;
     target = cmd_done + 1;
@@ -442,52 +496,95 @@ module tb_keygen
 
   task automatic run_command_body(input cmd_t c, input bit check_buffer, input string what);
     bit [31:0] status;
-    bit [31:0] data;
     bit [255:0] model_key;
     longint start_cycle;
     longint anchor_cycle;
+    longint effect_cycle;
     int model_err;
     int unsigned releases_before;
     longint event_cycle;
     int unsigned rng_taken;
     int unsigned resp_taken;
+    int model_code;
+    bit reset_run;
     wb_rsp_t rsp;
     commands++;
     event_cycle = -1;
-    // Model.
-    foreach (c.rng[i]) kg_dpi_push_rng(model, c.rng[i]);
-    foreach (c.resp[i]) kg_dpi_push_resp(model, c.resp[i]);
-    if (c.alarm_at_start) kg_dpi_set_event(model, ErrHealth, c.cmd ? PhHeader : PhRng, 0);
-    else if (c.event_code != 0)
-      kg_dpi_set_event(model, c.event_code, c.event_phase, c.event_transfers);
-    model_err = kg_dpi_run(model, c.cmd);
+    reset_run   = c.event_code == EvReset;
+    // resp_last_i of each word: the command's last word carries it unless
+    // the test says otherwise; earlier words toggle at random.
+    while (c.lasts.size() < c.resp.size()) begin
+      c.lasts.push_back(c.lasts.size() == RespWords - 1 ? 1'b1 : tb_kg_chance(seed_state, 300));
+    end
+    // Model. A reset is modelled as an abort at the same point (the buffer
+    // keeps the writes of the edges before it), then the register reset.
+    model_code = reset_run ? ErrAborted : c.event_code;
+    if (reset_run && c.event_phase == PhStart) begin
+      // Reset in the start cycle (or before the first phase's first edge):
+      // the request is dropped and the model runs nothing.
+      model_err = 0;
+    end else begin
+      foreach (c.rng[i]) kg_dpi_push_rng(model, c.rng[i]);
+      foreach (c.resp[i]) kg_dpi_push_resp_last(model, c.resp[i], int'(c.lasts[i]));
+      if (c.alarm_at_start) kg_dpi_set_event(model, ErrHealth, c.cmd ? PhHeader : PhRng, 0);
+      else if (c.event_code != 0 && !c.model_no_event)
+        kg_dpi_set_event(model, model_code, c.event_phase, c.event_transfers);
+      model_err = kg_dpi_run(model, c.cmd);
+      if (c.clear_at_load) kg_dpi_key_clear(model);
+    end
     // Design: timeouts, streams, then the start.
     wr(AdrRngTimeout, c.rng_timeout);
     wr(AdrRespTimeout, c.resp_timeout);
     u_rng.flush();
     u_resp.flush();
-    foreach (c.rng[i]) u_rng.word_q.push_back(c.rng[i]);
-    foreach (c.resp[i]) u_resp.word_q.push_back(c.resp[i]);
+    foreach (c.rng[i]) u_rng.push(c.rng[i], 1'b1);
+    foreach (c.resp[i]) u_resp.push(c.resp[i], c.lasts[i]);
     // A reconstruction has no rng phase: words offered there are not taken.
-    if (c.cmd == 1 && tb_kg_chance(seed_state, 300)) u_rng.word_q.push_back(32'hDEAD_BEEF);
+    if (c.cmd == 1 && tb_kg_chance(seed_state, 300)) u_rng.push(32'hDEAD_BEEF, 1'b1);
     u_rng.clear_stats();
     u_resp.clear_stats();
     releases_before = releases;
     if (c.alarm_at_start) alarm = 1'b1;
     clear_expected = 1'b1;
-    if (c.event_code == ErrAborted && c.anchor == 0) begin
-      // Abort in the first cycle: start and abort back to back.
+    // The last response word held back for last_gap cycles after the one
+    // before it, so that it transfers in a known cycle.
+    last_gap_req   = c.last_gap;
+    if (reset_run && c.anchor == 0) begin
+      // Reset counted from the start's acceptance: the start is issued in
+      // the background, since a reset in the start cycle swallows its ACK.
+      async_start_data = c.cmd ? CtrlReconstruct : CtrlEnroll;
+      async_start_req  = 1'b1;
+      wait (u_wb.accept_q.size() != 0);
+      rsp.err = 1'b0;
+      rsp.accept_cycle = u_wb.accept_q[0];
+      event_cycle = rsp.accept_cycle + c.event_offset;
+    end else if (c.event_code == ErrAborted && c.anchor == 0) begin
+      // Abort counted from the start: the start, event_offset - 2 STATUS
+      // reads, then the abort, back to back; the abort takes effect in cycle
+      // start + event_offset (the first read shows the start cycle).
       wb_req_t reqs[$];
       wb_rsp_t rsps[$];
       reqs.push_back('{we: 1'b1, adr: AdrCtrl, data: c.cmd ? CtrlReconstruct : CtrlEnroll,
                      sel: 4'hF});
+      for (int k = 2; k < c.event_offset; k++) begin
+        reqs.push_back('{we: 1'b0, adr: AdrStatus, data: 32'h0, sel: 4'hF});
+      end
       reqs.push_back('{we: 1'b1, adr: AdrCtrl, data: CtrlAbort, sel: 4'hF});
+      if (c.also_alarm) alarm_offset = c.event_offset;
       u_wb.burst(reqs, rsps);
       rsp = rsps[0];
-      if (rsps[1].err || rsps[1].accept_cycle != rsps[0].accept_cycle + 1) begin
-        fail({what, ": abort not accepted in the cycle after the start"});
+      if (rsps[$].err || rsps[$].accept_cycle != rsps[0].accept_cycle + c.event_offset - 1) begin
+        fail({what, ": abort not accepted in the cycle planned"});
       end
-      event_cycle = rsps[1].accept_cycle;
+      if (c.event_offset > 2 && rsps[1].data !== (32'h0000_0901 | (32'(c.cmd) << 2))) begin
+        fail($sformatf(
+             "%s: STATUS %h in the start cycle, expected %h",
+             what,
+             rsps[1].data,
+             32'h0000_0901 | (32'(c.cmd) << 2)
+             ));
+      end
+      event_cycle = rsps[0].accept_cycle + c.event_offset;
     end else begin
       // An alarm at the start's acceptance plus event_offset is armed on
       // the bus, so it does not depend on when the response returns.
@@ -497,16 +594,25 @@ module tb_keygen
     if (rsp.err) fail({what, ": ERR on the start"});
     start_cycle = rsp.accept_cycle;
     last_start_cycle = start_cycle;
-    // A word transferring in the cycle of an alarm or abort is dropped.
-    if (c.alarm_at_start) event_cycle = start_cycle + 1;
+    // An alarm in the start cycle acts in the first phase's first cycle; a
+    // word transferring in that cycle is dropped.
+    if (c.alarm_at_start) event_cycle = start_cycle + 2;
     #0.2;
-    clear_expected = 1'b0;
-    // Alarm or abort at its cycle.
-    if (c.event_code == ErrHealth && c.anchor == 0) begin
-      event_cycle = start_cycle + c.event_offset;
-      if (alarm_target != event_cycle) fail({what, ": alarm armed for another cycle"});
-    end else if (c.event_code != 0 && !c.alarm_at_start && !(c.event_code == ErrAborted &&
-                                                             c.anchor == 0)) begin
+    // A held key clears at the start edge, the end of the start cycle; the
+    // key monitor sees it fall in the cycle after.
+    if (!reset_run) begin
+      if (cycle_q < start_cycle + 3) wait_until(start_cycle + 3);
+      clear_expected = 1'b0;
+    end
+    // Alarm, abort or reset at its cycle.
+    if ((c.event_code == ErrHealth || c.also_alarm) && c.anchor == 0) begin
+      if (alarm_target != start_cycle + c.event_offset)
+        fail({what, ": alarm armed for another cycle"});
+      if (c.event_code == ErrHealth)
+        event_cycle = start_cycle + (c.event_offset < 2 ? 2 : c.event_offset);
+    end else if (c.event_code != 0 && !c.alarm_at_start && c.anchor != 0) begin
+      // Module-level copy: a wait expression reads no task variable.
+      wait_transfers = c.event_transfers;
       case (c.anchor)
         0: anchor_cycle = start_cycle;
         1: begin
@@ -518,33 +624,48 @@ module tb_keygen
           anchor_cycle = u_resp.last_transfer_cycle;
         end
         3: begin
-          wait ((u_rng.transfers >= c.event_transfers && rng_ready === 1'b1) || irq === 1'b1);
+          // The n-th transfer's cycle, or the first RNG cycle (section 10.1:
+          // the cycle after the start cycle) when no word is given.
+          wait ((u_rng.transfers >= wait_transfers && rng_ready === 1'b1) || irq === 1'b1);
           #0.2;
-          anchor_cycle = cycle_q;
+          anchor_cycle = wait_transfers == 0 ? start_cycle + 2 :
+              u_rng.transfer_cycles[wait_transfers-1];
         end
         default: begin
-          wait ((u_resp.transfers >= c.event_transfers && resp_ready === 1'b1) || irq === 1'b1);
+          wait ((u_resp.transfers >= wait_transfers && resp_ready === 1'b1) || irq === 1'b1);
           #0.2;
-          anchor_cycle = cycle_q;
+          anchor_cycle = wait_transfers == 0 ? cycle_q : u_resp.transfer_cycles[wait_transfers-1];
         end
       endcase
-      event_cycle = anchor_cycle + c.event_offset;
+      effect_cycle = anchor_cycle + c.event_offset;
+      if (!c.model_no_event) event_cycle = effect_cycle;
       if (c.event_code == ErrHealth) begin
-        wait_until(anchor_cycle + c.event_offset);
+        wait_until(effect_cycle);
         alarm = 1'b1;
+      end else if (reset_run) begin
+        wait_until(effect_cycle);
       end else begin
-        wait_until(anchor_cycle + c.event_offset - 1);
+        // A registered abort acts in the cycle after its acceptance.
+        wait_until(effect_cycle - 2);
+        if (c.also_alarm) alarm_target = effect_cycle;
         u_wb.write(AdrCtrl, CtrlAbort, 4'hF, rsp);
         if (rsp.err) fail({what, ": ERR on the abort"});
-        if (rsp.accept_cycle != anchor_cycle + c.event_offset) begin
+        if (rsp.accept_cycle != effect_cycle - 1) begin
           fail($sformatf(
                "%s: abort accepted in cycle %0d, wanted %0d",
                what,
                rsp.accept_cycle,
-               anchor_cycle + c.event_offset
+               effect_cycle - 1
                ));
         end
       end
+    end
+    if (reset_run) begin
+      // Reset asserted inside the event cycle: the edge closing it and every
+      // later one until the release see reset.
+      wait_until(event_cycle);
+      reset_in_command(what);
+      return;
     end
     // The end: the interrupt (both causes enabled) rises in the cycle after.
     fork
@@ -565,8 +686,13 @@ module tb_keygen
     alarm = 1'b0;
     alarm_target = -1;
     rd(AdrStatus, status);
+    if (event_cycle >= 0) begin
+      $display("%s: event acts in cycle %0d, interrupt from cycle %0d", what, event_cycle,
+               irq_rise_cycle);
+    end
     last_err = int'(status[7:4]);
-    if (status[0] !== 1'b0) fail({what, ": BUSY after the interrupt"});
+    if (status[0] !== 1'b0 || status[11:8] !== 4'd0)
+      fail({what, ": BUSY or PHASE after the interrupt"});
     if ((status & 32'hFFFF_FFFD) !== (32'(kg_dpi_status(model)) & 32'hFFFF_FFFD)) begin
       fail($sformatf("%s: STATUS %h, model %h", what, status, kg_dpi_status(model)));
     end
@@ -629,6 +755,49 @@ module tb_keygen
     if (model_err != last_err)
       fail($sformatf("%s: ERR_CODE %0d, model %0d", what, last_err, model_err));
     if (check_buffer) check_helper_all(what);
+  endtask
+
+  // Reset inside a command (the bench is in the reset cycle): everything
+  // but the helper RAM clears, and the RAM holds what the model's buffer
+  // holds after the same command stopped at that point (section 10.6).
+  task automatic reset_in_command(input string what);
+    $display("%s: reset in cycle %0d", what, cycle_q);
+    rst_ni = 1'b0;
+    clear_expected = 1'b1;
+    alarm = 1'b0;
+    alarm_target = -1;
+    alarm_offset = -1;
+    wait_cycles(1 + tb_kg_below(seed_state, 3));
+    @(negedge clk);
+    // A request whose response the reset swallowed is answered here, so
+    // that the master's caller returns.
+    while (u_wb.response_count < u_wb.submitted) begin
+      void'(u_wb.stall_q.pop_front());
+      void'(u_wb.accept_q.pop_front());
+      u_wb.rsp_q.push_back('{err: 1'b1, data: 32'h0, stall_cycles: 0, accept_cycle: -1});
+      u_wb.response_count++;
+    end
+    u_rng.flush();
+    u_resp.flush();
+    rst_ni = 1'b1;
+    wait_cycles(2);
+    clear_expected = 1'b0;
+    if (irq !== 1'b0 || key_valid !== 1'b0 || key !== '0 || resp_ready !== 1'b0 ||
+        rng_ready !== 1'b0) begin
+      fail({what, ": irq_o, the key port or a ready not cleared by reset"});
+    end
+    kg_dpi_set_key_id(model, 0);
+    kg_dpi_key_clear(model);
+    expect_rd(AdrStatus, 32'h0, {what, ": STATUS after reset"});
+    expect_rd(AdrKeyId, 32'h0, {what, ": KEY_ID after reset"});
+    expect_rd(AdrIrqEnable, 32'h0, {what, ": IRQ_ENABLE after reset"});
+    expect_rd(AdrIrqStatus, 32'h0, {what, ": IRQ_STATUS after reset"});
+    expect_rd(AdrRespTimeout, TimeoutReset, {what, ": RESP_TIMEOUT after reset"});
+    expect_rd(AdrRngTimeout, TimeoutReset, {what, ": RNG_TIMEOUT after reset"});
+    expect_rd(AdrCorrections, 32'h0, {what, ": CORRECTIONS after reset"});
+    check_helper_all({what, ": helper RAM after reset"});
+    last_err = -1;
+    setup();
   endtask
 
   // ---- error injection on w' ----------------------------------------------
@@ -873,12 +1042,12 @@ module tb_keygen
           32'hAA71_813D,
           32'h385F_2397,
           32'h2673_9ED5,
-          32'hD79E_F32C,
-          32'h440C_68E2
+          32'h95A0_4097,
+          32'h7076_D60D
       };
       for (int i = 0; i < 11; i++) helper_index.push_back(i);
-      key_a5c3 = 256'h0622515151165dc69b9ffbb5a0cda83b24ed89082bfac87dac780e0b229ab154;
-      key_1 = 256'h700b7a902ba4f7a783d0051cb1daa73fc3d0ef9bde462120c952105f6918cd1a;
+      key_a5c3 = 256'h12ab873885d566acf8693073ddb7313b541d541c4c4c04ed90625288c9f51855;
+      key_1 = 256'h0134a12e30755f7f1d42b123e41a0085e3688354222838636f973ccc4a84101b;
       inner_typed = 0;
       outer_typed = 8;
     end else if (REP_LEN == 5) begin
@@ -894,12 +1063,12 @@ module tb_keygen
           32'h4C5F_0BED,
           32'h26FB_AEE8,
           32'h0460_FE75,
-          32'hF91E_1BAD,
-          32'hA476_C1F0
+          32'hC355_C98A,
+          32'h6319_A305
       };
       helper_index = '{0, 1, 2, 3, 39, 40, 41, 42};
-      key_a5c3 = 256'he8c1e619ed1c1cbd11f68e76e7794aac1528cae736eb7992ae65919cf3cf252a;
-      key_1 = 256'h985d3c820e1de3dcab32fd043677298076561360dfe223daa9a40a2bdbeb69d8;
+      key_a5c3 = 256'he1991dbe3a70f2b7837fb6a2c4662b45d9daa27080be76d636ddcfabec33f825;
+      key_1 = 256'hb9f5d3585ca2ebceb1343d84678a25171555a376fe92ea3fe326490c29314528;
       inner_typed = 5;
       outer_typed = 2;
     end else begin
@@ -949,8 +1118,12 @@ module tb_keygen
     longint latency_max = 0;
     key_id = 24'(tb_kg_next(seed_state));
     enroll(key_id, w, "enrollment");
-    $display("MEASURE enroll_latency_cycles=%0d (last response word to key_valid, REP_LEN %0d)",
-             last_latency, REP_LEN);
+    $display(
+        "MEASURE keygen_enroll_latency_rep%0d=%0d cycles (last response word to key_valid; %s %0d)",
+        REP_LEN, last_latency, "target at most", LatencyTarget);
+    if (last_latency > LatencyTarget) begin
+      fail($sformatf("enrollment latency %0d above the target %0d", last_latency, LatencyTarget));
+    end
     foreach (rates[r]) begin
       ok[r]  = 0;
       bad[r] = 0;
@@ -968,9 +1141,13 @@ module tb_keygen
                bad[r], last_err);
     end
     if (ok[0] != count) fail("a reconstruction without errors failed");
-    $display("MEASURE recon_latency_cycles=%0d (last response word to key_valid, REP_LEN %0d, %s)",
-             latency_max, REP_LEN, "target at most 1000");
-    if (REP_LEN == 5 && latency_max > 1000) fail("latency above 1,000 cycles");
+    $display(
+        "MEASURE keygen_recon_latency_rep%0d=%0d cycles (last response word to key_valid; %s %0d)",
+        REP_LEN, latency_max, "target at most", LatencyTarget);
+    if (latency_max > LatencyTarget) begin
+      fail($sformatf("reconstruction latency %0d above the target %0d", latency_max, LatencyTarget
+           ));
+    end
   endtask
 
   // Chosen error positions.
@@ -1151,7 +1328,8 @@ module tb_keygen
              limit
              ));
       end
-      if (c.rng.size() == 0 && irq_rise_cycle != last_start_cycle + limit + 1) begin
+      // The first RNG cycle is the one after the start cycle.
+      if (c.rng.size() == 0 && irq_rise_cycle != last_start_cycle + limit + 2) begin
         fail($sformatf(
              "RNG_TIMEOUT interrupt %0d cycles after the start, limit %0d",
              irq_rise_cycle - last_start_cycle,
@@ -1200,16 +1378,29 @@ module tb_keygen
     end
   endtask
 
-  // Alarm or abort in each phase of both commands, at cycles the schedule of
-  // section 16 places inside the phase.
+  // Alarm, abort or reset in each phase of both commands, at cycles the
+  // schedule of sections 10.5 and 16 places inside the phase. A registered
+  // abort needs an offset of at least 2 (accepted in the cycle before it
+  // acts, after the anchor was seen). A reset also hits the start cycle
+  // and, in enrollment, the first RNG cycle (before word 0 is cleared).
+  function automatic int unsigned ev_offset(input int code, input int unsigned low,
+                                            input int unsigned span);
+    int unsigned lo = (code != ErrHealth && low < 2) ? 2 : low;
+    int unsigned hi = low + span - 1;
+    return lo + tb_kg_below(seed_state, hi - lo + 1);
+  endfunction
+
   task automatic phase_events(input int code, ref bit [31:0] w[$]);
     cmd_t c;
     int unsigned n;
+    int phases;
     string name;
-    name = code == ErrHealth ? "alarm" : "abort";
+    name   = code == ErrHealth ? "alarm" : (code == ErrAborted ? "abort" : "reset");
+    phases = code == EvReset ? 8 : 6;
     // Enrollment: RNG after n words (words held back), ENCODE, RESP after n,
-    // HASH_CHECK, CHECK, HASH_KEY.
-    for (int ph = 0; ph < 6; ph++) begin
+    // HASH_CHECK, CHECK, HASH_KEY; a reset also in START and the first RNG
+    // cycle.
+    for (int ph = 0; ph < phases; ph++) begin
       c = new_cmd(0);
       repeat (RespWords) c.resp.push_back(tb_kg_word(seed_state));
       c.event_code = code;
@@ -1220,84 +1411,103 @@ module tb_keygen
           c.event_phase = PhRng;
           c.event_transfers = n;
           c.anchor = 3;
-          c.event_offset = 1 + tb_kg_below(seed_state, 4);
+          c.event_offset = ev_offset(code, 1, 4);
           while (c.rng.size() > n) void'(c.rng.pop_back());
         end
         1: begin
           c.event_phase = PhEncode;
           c.anchor = 1;
-          c.event_offset = 1 + tb_kg_below(seed_state, 24);
+          c.event_offset = ev_offset(code, 1, 26);
         end
         2: begin
           n = tb_kg_below(seed_state, RespWords);
           c.event_phase = PhResp;
           c.event_transfers = n;
           c.anchor = 4;
-          c.event_offset = 1 + tb_kg_below(seed_state, 4);
+          c.event_offset = ev_offset(code, 1, 4);
           while (c.resp.size() > n) void'(c.resp.pop_back());
         end
         3: begin
           c.event_phase = PhHashCheck;
           c.anchor = 2;
-          c.event_offset = 1 + tb_kg_below(seed_state, 68 * ShaBlocks + 1);
+          c.event_offset = ev_offset(code, 1, HashCheckCycles);
         end
         4: begin
           c.event_phase = PhCheck;
           c.anchor = 2;
-          c.event_offset = 68 * ShaBlocks + 3;
+          c.event_offset = HashCheckCycles + 1;
         end
-        default: begin
+        5: begin
           c.event_phase = PhHashKey;
           c.anchor = 2;
-          c.event_offset = 68 * ShaBlocks + 4 + tb_kg_below(seed_state, 68 * ShaBlocks + 1);
+          c.event_offset = ev_offset(code, HashCheckCycles + 2, HashKeyCycles);
+        end
+        6: begin
+          c.event_phase = PhStart;
+          c.anchor = 0;
+          c.event_offset = 1;
+        end
+        default: begin
+          // First RNG cycle: the reset comes before word 0 is cleared, so the
+          // buffer is as a reset in the start cycle leaves it.
+          c.event_phase = PhStart;
+          c.anchor = 0;
+          c.event_offset = 2;
         end
       endcase
       run_command(c, 1'b1, $sformatf("%s in enrollment phase %0d", name, c.event_phase));
-      if (last_err != code) fail($sformatf("%s: ERR_CODE %0d", name, last_err));
+      if (code != EvReset && last_err != code) fail($sformatf("%s: ERR_CODE %0d", name, last_err));
     end
     // Reconstruction: restore the helper data, then each phase.
-    for (int ph = 0; ph < 6; ph++) begin
+    for (int ph = 0; ph < phases - 1; ph++) begin
       restore_helper();
       c = new_cmd(1);
       c.resp = w;
       c.event_code = code;
       case (ph)
         0: begin
+          // HEADER is the two cycles after the start cycle; an alarm in the
+          // start cycle acts in HEADER's first cycle.
           c.event_phase = PhHeader;
           c.anchor = 0;
-          c.event_offset = 1 + tb_kg_below(seed_state, 2);
+          c.event_offset = ev_offset(code, 1, 3);
         end
         1: begin
           n = tb_kg_below(seed_state, RespWords);
           c.event_phase = PhResp;
           c.event_transfers = n;
           c.anchor = 4;
-          c.event_offset = 1 + tb_kg_below(seed_state, 4);
+          c.event_offset = ev_offset(code, 1, 4);
           while (c.resp.size() > n) void'(c.resp.pop_back());
         end
         2: begin
           c.event_phase = PhDecode;
           c.anchor = 2;
-          c.event_offset = 1 + tb_kg_below(seed_state, 84);
+          c.event_offset = ev_offset(code, 1, 84);
         end
         3: begin
           c.event_phase = PhHashCheck;
           c.anchor = 2;
-          c.event_offset = 85 + tb_kg_below(seed_state, 68 * ShaBlocks + 2);
+          c.event_offset = ev_offset(code, 85, HashCheckCycles);
         end
         4: begin
           c.event_phase = PhCheck;
           c.anchor = 2;
-          c.event_offset = 85 + 68 * ShaBlocks + 2 + tb_kg_below(seed_state, 2);
+          c.event_offset = ev_offset(code, 85 + HashCheckCycles, 2);
         end
-        default: begin
+        5: begin
           c.event_phase = PhHashKey;
           c.anchor = 2;
-          c.event_offset = 85 + 68 * ShaBlocks + 4 + tb_kg_below(seed_state, 68 * ShaBlocks + 1);
+          c.event_offset = ev_offset(code, 87 + HashCheckCycles, HashKeyCycles);
+        end
+        default: begin
+          c.event_phase = PhStart;
+          c.anchor = 0;
+          c.event_offset = 1;
         end
       endcase
       run_command(c, 1'b1, $sformatf("%s in reconstruction phase %0d", name, c.event_phase));
-      if (last_err != code) fail($sformatf("%s: ERR_CODE %0d", name, last_err));
+      if (code != EvReset && last_err != code) fail($sformatf("%s: ERR_CODE %0d", name, last_err));
     end
     restore_helper();
   endtask
@@ -1314,7 +1524,7 @@ module tb_keygen
       c = new_cmd(1);
       c.resp = w;
       u_resp.flush();
-      foreach (c.resp[j]) u_resp.word_q.push_back(c.resp[j]);
+      foreach (c.resp[j]) u_resp.push(c.resp[j], j == RespWords - 1 || j % 8 == 7);
       u_resp.clear_stats();
       clear_expected = 1'b1;
       wr(AdrCtrl, CtrlReconstruct);
@@ -1333,6 +1543,364 @@ module tb_keygen
       reconstruct(w, w, key_id, "after reset");
       if (last_err != ErrNone) fail("reconstruction after reset failed");
     end
+  endtask
+
+  // Reset in every phase of both commands (section 10.6).
+  task automatic test_reset_phases();
+    bit [31:0] w[$];
+    bit [23:0] key_id;
+    key_id = 24'(tb_kg_next(seed_state));
+    enroll(key_id, w, "enrollment");
+    save_helper();
+    phase_events(EvReset, w);
+    wr(AdrKeyId, 32'(key_id));
+    kg_dpi_set_key_id(model, int'(key_id));
+    reconstruct(w, w, key_id, "after the resets");
+    if (last_err != ErrNone) fail("reconstruction after the resets failed");
+  endtask
+
+  // The start cycle (sections 10.1 and 12.3): STATUS shows BUSY, CMD and
+  // PHASE START with ERR_CODE 0; the very next request after a starting
+  // CTRL write sees BUSY. Each case starts a command, tries one request in
+  // the start cycle, then aborts the command.
+  task automatic test_start();
+    wb_req_t reqs[$];
+    wb_rsp_t rsps[$];
+    bit [31:0] w[$];
+    bit [23:0] key_id;
+    key_id = 24'(tb_kg_next(seed_state));
+    enroll(key_id, w, "enrollment");
+    save_helper();
+    for (int k = 0; k < 8; k++) begin
+      int cmd = k % 2;
+      bit [31:0] start = cmd ? CtrlReconstruct : CtrlEnroll;
+      wb_req_t probe;
+      bit expect_error;
+      case (k / 2)
+        0: begin
+          probe = '{we: 1'b0, adr: AdrStatus, data: 32'h0, sel: 4'hF};
+          expect_error = 1'b0;
+        end
+        1: begin
+          probe = '{we: 1'b1, adr: AdrHelper + 12'h4, data: 32'hFFFF_FFFF, sel: 4'hF};
+          expect_error = 1'b1;
+        end
+        2: begin
+          probe = '{we: 1'b0, adr: AdrHelper, data: 32'h0, sel: 4'hF};
+          expect_error = 1'b1;
+        end
+        default: begin
+          probe = '{
+              we: 1'b1,
+              adr: AdrCtrl,
+              data: cmd ? CtrlEnroll : CtrlReconstruct,
+              sel: 4'hF
+          };
+          expect_error = 1'b1;
+        end
+      endcase
+      // An earlier error must not show in the start cycle.
+      u_rng.flush();
+      u_resp.flush();
+      reqs.delete();
+      reqs.push_back('{we: 1'b1, adr: AdrCtrl, data: start, sel: 4'hF});
+      reqs.push_back(probe);
+      reqs.push_back('{we: 1'b1, adr: AdrKeyId, data: 32'h1234, sel: 4'hF});
+      host_burst(reqs, rsps);
+      if (rsps[0].err || rsps[1].accept_cycle != rsps[0].accept_cycle + 1) begin
+        fail($sformatf("start case %0d: start not accepted or probe not in the start cycle", k));
+      end
+      if (rsps[1].err != expect_error) begin
+        fail($sformatf(
+             "start case %0d: probe %s %h answered ERR %b",
+             k,
+             probe.we ? "write" : "read",
+             probe.adr,
+             rsps[1].err
+             ));
+      end
+      if (k / 2 == 0 && rsps[1].data !== (32'h0000_0901 | (32'(cmd) << 2))) begin
+        fail($sformatf(
+             "STATUS %h in the start cycle, expected %h",
+             rsps[1].data,
+             32'h0000_0901 | (32'(cmd) << 2)
+             ));
+      end
+      if (!rsps[2].err) fail("KEY_ID write while busy accepted");
+      wr(AdrCtrl, CtrlAbort);
+      wait (irq === 1'b1);
+      wait_cycles(1);
+      expect_rd(AdrStatus, 32'h0000_0070 | (32'(cmd) << 2), "STATUS after the abort");
+      wr(AdrIrqStatus, 32'h3);
+      // An aborted enrollment cleared word 0; the model follows.
+      if (cmd == 0) kg_dpi_write_helper(model, 0, 0);
+      check_helper_all($sformatf("start case %0d: the probe changed nothing", k));
+      restore_helper();
+    end
+    expect_rd(AdrKeyId, 32'(key_id), "KEY_ID after the busy writes");
+    if (releases != 1) fail("a key was released");
+  endtask
+
+  // Same-cycle order (section 10.4): ABORTED before HEALTH before the
+  // phase's own error (HEADER, RESP_TIMEOUT, FRAMING, DECODE, CHECK,
+  // RNG_TIMEOUT) and before a completion; an abort accepted in the ending
+  // cycle is too late; an alarm only in the start cycle is remembered.
+  task automatic test_priority();
+    bit [31:0] w[$];
+    bit [23:0] key_id;
+    cmd_t c;
+    int unsigned limit;
+    int expect_code;
+    key_id = 24'(tb_kg_next(seed_state));
+    enroll(key_id, w, "enrollment");
+    save_helper();
+    limit = 5 + tb_kg_below(seed_state, 8);
+    // variant 0: alarm, 1: abort, 2: abort and alarm, 3: nothing (own error)
+    for (int cs = 0; cs < 7; cs++) begin
+      for (int v = 0; v < 4; v++) begin
+        string what;
+        restore_helper();
+        c = new_cmd(cs == 5 ? 0 : 1);
+        if (cs != 5) c.resp = w;
+        else repeat (RespWords) c.resp.push_back(tb_kg_word(seed_state));
+        expect_code  = v == 0 ? ErrHealth : (v == 3 ? -1 : ErrAborted);
+        c.event_code = v == 0 ? ErrHealth : ErrAborted;
+        c.also_alarm = v == 2;
+        case (cs)
+          0: begin
+            // HEADER: the compare in HEADER's second cycle, start + 3.
+            what = "HEADER";
+            kg_dpi_write_helper(model, 0, 32'h4B47_0100);
+            wr(AdrHelper, 32'h4B47_0100);
+            c.event_phase = PhHeader;
+            c.anchor = 0;
+            c.event_offset = 3;
+            if (v == 3) expect_code = ErrHeader;
+          end
+          1: begin
+            // RESP_TIMEOUT after n words: the limit-th waiting cycle.
+            int unsigned n = 1 + tb_kg_below(seed_state, RespWords - 1);
+            what = "RESP_TIMEOUT";
+            while (c.resp.size() > n) void'(c.resp.pop_back());
+            c.resp_timeout = limit;
+            c.event_phase = PhResp;
+            c.event_transfers = n;
+            c.anchor = 4;
+            c.event_offset = limit;
+            if (v == 3) expect_code = ErrRespTimeout;
+          end
+          2: begin
+            // FRAMING: the last word, without last, transfers in the event
+            // cycle and is dropped.
+            int unsigned gap = 1 + tb_kg_below(seed_state, 4);
+            what = "FRAMING";
+            for (int j = 0; j < RespWords; j++) c.lasts.push_back(j == RespWords - 1 ? 1'b0 : 1'b1);
+            c.last_gap = gap;
+            c.event_phase = PhResp;
+            c.event_transfers = RespWords - 1;
+            c.anchor = 4;
+            c.event_offset = gap + 1;
+            if (v == 3) expect_code = ErrFraming;
+          end
+          3: begin
+            // DECODE: t+4 wrong groups, the result at T+84.
+            what = "DECODE";
+            for (int k = 0; k < 12; k++) flip_group(c.resp, 20 * k + 3, REP_LEN);
+            c.event_phase = PhDecode;
+            c.anchor = 2;
+            c.event_offset = 84;
+            if (v == 3) expect_code = -2;
+          end
+          4: begin
+            // CHECK: a changed check word, the second compare's cycle.
+            what = "CHECK";
+            kg_dpi_write_helper(model, RespWords + 2, good_helper[RespWords+2] ^ 32'h10);
+            wr(AdrHelper + 12'(4 * (RespWords + 2)), good_helper[RespWords+2] ^ 32'h10);
+            c.event_phase = PhCheck;
+            c.anchor = 2;
+            c.event_offset = 86 + HashCheckCycles;
+            if (v == 3) expect_code = ErrCheck;
+          end
+          5: begin
+            // RNG_TIMEOUT after n rng words.
+            int unsigned n = 1 + tb_kg_below(seed_state, 5);
+            what = "RNG_TIMEOUT";
+            while (c.rng.size() > n) void'(c.rng.pop_back());
+            c.rng_timeout = limit;
+            c.event_phase = PhRng;
+            c.event_transfers = n;
+            c.anchor = 3;
+            c.event_offset = limit;
+            if (v == 3) expect_code = ErrRngTimeout;
+          end
+          default: begin
+            // Completion: the key load's cycle.
+            what = "completion";
+            c.event_phase = PhHashKey;
+            c.anchor = 2;
+            c.event_offset = ReconLatency - 1;
+            if (v == 3) expect_code = ErrNone;
+          end
+        endcase
+        if (v == 3) begin
+          c.event_code = 0;
+          c.also_alarm = 1'b0;
+        end
+        run_command(c, 1'b1, $sformatf(
+                    "%s with %s",
+                    what,
+                    v == 0 ? "an alarm" : (v == 1 ?
+                    "an abort" : (v == 2 ? "an abort and an alarm" : "nothing else"))
+                    ));
+        if (expect_code == -2) begin
+          if (last_err != ErrDecode)
+            fail($sformatf("%s: ERR_CODE %0d, DECODE expected", what, last_err));
+        end else if (last_err != expect_code) begin
+          fail($sformatf(
+               "%s variant %0d: ERR_CODE %0d, expected %0d", what, v, last_err, expect_code));
+        end
+      end
+    end
+    // An abort accepted in the completing cycle acts one edge too late.
+    restore_helper();
+    c = new_cmd(1);
+    c.resp = w;
+    c.event_code = ErrAborted;
+    c.model_no_event = 1'b1;
+    c.anchor = 2;
+    c.event_offset = ReconLatency;
+    run_command(c, 1'b1, "abort in the completing cycle");
+    if (last_err != ErrNone)
+      fail($sformatf("late abort: ERR_CODE %0d, the key expected", last_err));
+    // The same at the end of an enrollment.
+    c = new_cmd(0);
+    repeat (RespWords) c.resp.push_back(tb_kg_word(seed_state));
+    c.event_code = ErrAborted;
+    c.model_no_event = 1'b1;
+    c.anchor = 2;
+    c.event_offset = EnrollLatency;
+    run_command(c, 1'b1, "abort in the completing cycle of an enrollment");
+    if (last_err != ErrNone)
+      fail($sformatf("late abort: ERR_CODE %0d, the key expected", last_err));
+    save_helper();
+    w = u_resp.taken_q;
+    // An alarm high only in the start cycle is remembered.
+    for (int cmd = 0; cmd < 2; cmd++) begin
+      restore_helper();
+      c = new_cmd(cmd);
+      if (cmd == 1) c.resp = w;
+      else repeat (RespWords) c.resp.push_back(tb_kg_word(seed_state));
+      c.event_code = ErrHealth;
+      c.event_phase = cmd ? PhHeader : PhRng;
+      c.anchor = 0;
+      c.event_offset = 1;
+      alarm_pulse = 1'b1;
+      run_command(c, 1'b1, "alarm pulse in the start cycle");
+      alarm_pulse = 1'b0;
+      if (last_err != ErrHealth) fail("an alarm in the start cycle only was not remembered");
+    end
+    restore_helper();
+  endtask
+
+  // resp_last_i (section 10.4): earlier words toggle freely, the command's
+  // last word must carry it; FRAMING releases no key and no helper record.
+  task automatic test_framing();
+    bit [31:0] w[$];
+    bit [23:0] key_id;
+    cmd_t c;
+    key_id = 24'(tb_kg_next(seed_state));
+    enroll(key_id, w, "enrollment");
+    save_helper();
+    for (int k = 0; k < 4; k++) begin
+      // Reconstruction: every earlier word with last, none, or at random.
+      c = new_cmd(1);
+      c.resp = w;
+      for (int j = 0; j < RespWords - 1; j++) begin
+        c.lasts.push_back(k == 0 ? 1'b1 : (k == 1 ? 1'b0 : tb_kg_chance(seed_state, 500)));
+      end
+      c.lasts.push_back(k == 3 ? 1'b0 : 1'b1);
+      wr(AdrKeyId, 32'(key_id));
+      kg_dpi_set_key_id(model, int'(key_id));
+      run_command(c, 1'b1, $sformatf("reconstruction, last flags case %0d", k));
+      if (last_err != (k == 3 ? ErrFraming : ErrNone)) begin
+        fail($sformatf("last flags case %0d: ERR_CODE %0d", k, last_err));
+      end
+      if (k == 3) expect_rd(AdrCorrections, 32'h0, "CORRECTIONS after FRAMING");
+    end
+    // Enrollment without last on its last word: no key, no header, the
+    // last helper word and the check words not written.
+    for (int k = 0; k < 2; k++) begin
+      restore_helper();
+      c = new_cmd(0);
+      repeat (RespWords) c.resp.push_back(tb_kg_word(seed_state));
+      for (int j = 0; j < RespWords; j++) begin
+        c.lasts.push_back(j == RespWords - 1 ? 1'b0 : (k == 0 ? 1'b1 : tb_kg_chance(seed_state, 200
+                          )));
+      end
+      // Extra words after the command's are not taken.
+      if (k == 1) c.resp.push_back(tb_kg_word(seed_state));
+      run_command(c, 1'b1, $sformatf("enrollment FRAMING %0d", k));
+      if (last_err != ErrFraming) fail($sformatf("enrollment FRAMING: ERR_CODE %0d", last_err));
+      expect_rd(AdrHelper, 32'h0, "helper word 0 after FRAMING");
+      expect_rd(AdrHelper + 12'(4 * RespWords), good_helper[RespWords],
+                "last helper word not written by FRAMING");
+      expect_rd(AdrHelper + 12'(4 * (RespWords + 1)), good_helper[RespWords+1],
+                "check word H0 not written by FRAMING");
+    end
+    // Its helper data reconstructs nothing.
+    c = new_cmd(1);
+    c.resp = w;
+    run_command(c, 1'b1, "reconstruction after a FRAMING enrollment");
+    if (last_err != ErrHeader) fail("helper data of a FRAMING enrollment accepted");
+    restore_helper();
+    reconstruct(w, w, key_id, "restored helper data");
+    if (last_err != ErrNone) fail("restored helper data fails");
+  endtask
+
+  // Registered KEY_CLEAR (section 14): accepted in the cycle before the
+  // completing edge, it clears at that edge and no key is released; accepted
+  // in the completing cycle, the key is valid for one cycle.
+  task automatic test_key_clear_timing();
+    bit [31:0] w[$];
+    bit [23:0] key_id;
+    cmd_t c;
+    ack_enable = 1'b0;
+    key_id = 24'(tb_kg_next(seed_state));
+    enroll(key_id, w, "enrollment");
+    for (int k = 0; k < 2; k++) begin
+      longint  t;
+      longint  before_releases;
+      wb_rsp_t rsp;
+      c = new_cmd(1);
+      c.resp = w;
+      c.clear_at_load = k == 0;
+      before_releases = releases;
+      fork
+        begin
+          // The last response word transfers at T; the command completes at
+          // the edge closing T + ReconLatency - 1 (the count of the last
+          // command clears first).
+          wait (u_resp.transfers < RespWords);
+          wait (u_resp.transfers >= RespWords);
+          t = u_resp.last_transfer_cycle;
+          wait_until(t + ReconLatency - 3 + k);
+          clear_expected = 1'b1;
+          u_wb.write(AdrCtrl, CtrlKeyClear, 4'hF, rsp);
+          if (rsp.accept_cycle != t + ReconLatency - 2 + k) begin
+            fail($sformatf("KEY_CLEAR accepted at T+%0d", rsp.accept_cycle - t));
+          end
+        end
+      join_none
+      kg_dpi_set_key_id(model, int'(key_id));
+      run_command(c, 1'b0, $sformatf("KEY_CLEAR %0d cycles before key_valid", 2 - k));
+      wait_cycles(3);
+      clear_expected = 1'b0;
+      if (last_err != ErrNone) fail("reconstruction with KEY_CLEAR failed");
+      if (key_valid !== 1'b0) fail("key still valid after KEY_CLEAR");
+      if (k == 0 && releases != before_releases) fail("key released although cleared at its load");
+      if (k == 1 && releases != before_releases + 1) fail("key not released for one cycle");
+    end
+    ack_enable = 1'b1;
   endtask
 
   // Key port: held until an acknowledge, cleared by KEY_CLEAR and by a
@@ -1399,6 +1967,11 @@ module tb_keygen
       "errors": test_errors();
       "reset": test_reset(count);
       "key": test_key();
+      "key_clear": test_key_clear_timing();
+      "reset_phases": test_reset_phases();
+      "start": test_start();
+      "priority": test_priority();
+      "framing": test_framing();
       default: fail({"unknown test ", test_name});
     endcase
     if (commands == 0 && test_name != "regs") fail("no command run");
