@@ -330,7 +330,10 @@ per DATA collision::
 So HEAD waits an even and ARM an odd number of extra bit periods (0 .. 30 and
 1 .. 31), and the two ends never draw the same delay: after a collision the
 later starter finds the line busy and defers. The window doubles with each
-collision of the same message up to 16 choices. The LFSR is reset only by
+collision of the same message up to 16 choices. After a NAK or an ACK
+timeout BACKOFF is ROLE (0 for HEAD, 1 for ARM) with no draw: two ends that
+sent identical frames at the same moment see no collision, both time out, and
+the one bit period keeps their repeats apart. The LFSR is reset only by
 ``rst_ni`` (not by CTRL.EN), so its sequence depends only on the collisions
 since reset. Draws for the first six collisions after reset, all of one
 message (n = 1 .. 6):
@@ -519,8 +522,9 @@ A message (from the client stream or the host's TX_CTRL.SEND) is sent as one
 DATA frame, in up to ``1 + RETRY_LIMIT`` attempts. An attempt starts when all
 of these hold in a cycle: no ACK/NAK is pending (section 8.5), the
 transmitter is idle, the receiver is not active, the filtered line is high,
-and ``idle >= TURNAROUND + BACKOFF`` (BACKOFF is 0 except after a collision,
-section 6.4). The first slot begins at most three cycles later. An attempt ends:
+and ``idle >= TURNAROUND + BACKOFF`` (BACKOFF is 0 for a message's first
+attempt, ROLE after a NAK or an ACK timeout, and the draw of section 6.4
+after a collision). The first slot begins at most three cycles later. An attempt ends:
 
 ==============================================  ================================
 event                                           then

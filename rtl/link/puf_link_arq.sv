@@ -356,7 +356,9 @@ module puf_link_arq
             end else if ((rx_arq_done_i && rx_arq_info_i.crc_ok && rx_arq_info_i.format_ok &&
                           arq_rx_for_us && (rx_arq_info_i.hdr.ftype == LINK_TYPE_NAK)) ||
                          (!rx_arq_done_i && arq_ack_timeout_q && !rx_arq_active_i)) begin
-              arq_backoff_d = '0;
+              // ARM repeats one bit period later than HEAD, so two ends that
+              // sent the same frame at once and both timed out fall apart.
+              arq_backoff_d = {4'b0000, ROLE_BIT};
               if (arq_attempts_left) begin
                 arq_state_d = SND_WAIT;
               end else begin
