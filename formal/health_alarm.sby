@@ -3,7 +3,7 @@
 
 [options]
 mode prove
-# Every property spans one edge; the induction needs 1 step.
+# Every property spans one edge; the induction closes in 2 steps.
 depth 4
 
 [engines]

@@ -4,7 +4,8 @@
 
 [options]
 mode prove
-# The base case spans reset and a group's verdict; the induction needs 2 steps.
+# The base case spans reset and a group's verdict; the induction closes in
+# 2 steps.
 depth 6
 
 [engines]

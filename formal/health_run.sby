@@ -5,7 +5,7 @@
 [options]
 mode prove
 # The base case spans reset and the three pipeline stages; the induction
-# closes once the stage-2 summary comes from a real word.
+# closes in 4 steps, once the stage-2 summary comes from a real word.
 depth 6
 
 [engines]

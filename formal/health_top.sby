@@ -1,10 +1,12 @@
-# puf_health top: k-induction of the configuration and response properties
-# (no parameters; every Wishbone and stream input free).
+# puf_health top: k-induction of every property module at once (the block has
+# no parameters; every Wishbone, stream and event input free), with the units'
+# configuration assumptions asserted (HEALTH_PROOF_TOP).
 
 
 [options]
 mode prove
-# Each property spans one edge; the induction needs 1 step.
+# The unit properties need the pipelines filled from real inputs; the
+# induction closes in 4 steps.
 depth 4
 
 [engines]

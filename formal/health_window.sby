@@ -6,8 +6,8 @@ d1
 
 [options]
 mode prove
-# The base case spans reset and the pipeline; the induction closes once the
-# stage-1 register holds a real step.
+# The base case spans reset and the pipeline; the induction closes in 2
+# steps, once the stage-1 register holds a real step.
 depth 6
 
 [engines]

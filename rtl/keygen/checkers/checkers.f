@@ -13,3 +13,8 @@ rtl/keygen/checkers/puf_kg_helper_buf_chk.sv
 rtl/keygen/checkers/puf_kg_keyreg_chk.sv
 rtl/keygen/checkers/puf_keygen_top_chk.sv
 rtl/keygen/checkers/puf_keygen_bind.sv
+rtl/keygen/checkers/puf_kg_fsm_prop.sv
+rtl/keygen/checkers/puf_kg_csr_prop.sv
+rtl/keygen/checkers/puf_kg_bch_dec_prop.sv
+rtl/keygen/checkers/puf_kg_keyreg_prop.sv
+rtl/keygen/checkers/puf_keygen_prop_bind.sv

@@ -52,10 +52,13 @@ module puf_kg_bch_dec_prop
   logic             prop_syn;
   logic             prop_bm;
   logic             prop_chien;
+  // Cycle offsets within a pass; only their low bits are compared.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [AGE_W-1:0] prop_bm_cycle;
   logic             prop_wait;
   logic [AGE_W-1:0] prop_syn_step;
   logic [AGE_W-1:0] prop_chien_step;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign prop_syn = (prop_age_q >= AGE_SYN_FIRST) && (prop_age_q <= AGE_SYN_LAST);
   assign prop_bm = (prop_age_q >= AGE_BM_FIRST) && (prop_age_q <= AGE_BM_LAST);

@@ -12,8 +12,12 @@ module puf_kg_csr_prop
     /* verilator lint_off SYNCASYNCNET */
     input logic           rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    // Only the write strobe, select and command bits of a request and BUSY
+    // of the status are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input kg_csr_req_t    host_csr_req_i,
     input kg_fsm_status_t fsm_csr_status_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic           csr_host_busy_o,
     input logic           csr_fsm_enroll_o,
     input logic           csr_fsm_reconstruct_o,
@@ -23,7 +27,10 @@ module puf_kg_csr_prop
 
   logic         prop_busy_q;  // BUSY in the last cycle
   logic         prop_ctrl_q;  // a CTRL write was accepted in the last cycle
+  // The reserved bits of the write data are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   kg_ctrl_reg_t prop_ctrl_data_q;  // ... with this data
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic         prop_start;
 
