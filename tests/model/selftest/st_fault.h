@@ -6,7 +6,7 @@
 #ifndef ST_FAULT_H
 #define ST_FAULT_H
 
-#include "puf_model.h"
+#include "../puf_model.h"
 
 #ifdef __cplusplus
 extern "C" {

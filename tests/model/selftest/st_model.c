@@ -256,6 +256,7 @@ void st_events_none(st_events_t *ev) {
   ev->abort_cycle = -1;
   ev->conflict_cycle = -1;
   ev->done_stuck_at_start = 0;
+  ev->pre_draws = 0;
 }
 
 static int rel(const pm_result_t *r) { return r->r1 == r->r2 && r->r2 == r->r3; }
@@ -352,6 +353,13 @@ void st_run(const st_plan_t *p, st_macro_t *macro, st_latency_fn latency,
     return;
   }
 
+  /* A controller evaluation in ACQUIRE draws from the same noise stream. */
+  for (j = 0; j < ev->pre_draws; j++) {
+    pm_vec_t zero;
+    pm_result_t dummy;
+    pm_vec_clear(&zero);
+    st_macro_eval(macro, &zero, 0, NULL, &dummy);
+  }
   launch = ev->acquire_edge + 1;
   for (j = 0; j < p->num_evals; j++) {
     const st_eval_t *e = &p->evals[j];

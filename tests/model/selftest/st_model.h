@@ -151,6 +151,7 @@ typedef struct {
   long abort_cycle;   /* the cycle an ABORT is seen (its acceptance edge) */
   long conflict_cycle;
   int done_stuck_at_start; /* done high from before the start */
+  int pre_draws; /* controller evaluations on the macro before the first */
 } st_events_t;
 
 void st_events_none(st_events_t *ev);
