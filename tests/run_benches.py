@@ -3,13 +3,25 @@
 
 Each bench folder holds build_<variant>.f argument files and runs.txt lines
 '<variant> <run> <plusargs...>'. Optional arguments filter bench names.
+
+Every variant is built once, with the coverage instrumentation of
+tests/run_coverage.py (line, branch, expression, FSM and the bound cover
+modules of tests/cover), and every run keeps its coverage data file beside its
+log, so that make coverage merges the data of make test instead of running
+the benches again. BENCH_COVERAGE=0 builds without instrumentation (the data
+files are then missing and make coverage builds and runs what it needs).
+BENCH_JOBS sets the number of parallel builds and runs.
 """
-import concurrent.futures as cf
+import hashlib
+import heapq
+import json
 import os
 import pathlib
 import re
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "sim"
@@ -21,6 +33,26 @@ VERILATOR_FLAGS = [
     "--x-initial", "unique", "--x-assign", "unique", "-O1", "-CFLAGS", "-O1",
     "-Irtl", "-Itests/tb/common", "-Itests/model", "--build-jobs", "2",
 ]
+# Coverage instrumentation: line and branch points, the terms of every
+# expression (assign statements too), FSM states and arcs, and the user cover
+# points (covergroups, cover properties) of the bound cover modules.
+COV_FLAGS = ["--coverage-line", "--coverage-expr", "--coverage-fsm", "--coverage-user"]
+# Keeps the benches, models and checkers out of the instrumentation.
+COV_CONFIG = ROOT / "tests" / "cover" / "coverage.vlt"
+# Blocks measured by make coverage: the RTL file list that defines the block
+# (its *_pkg.sv files decide which builds get its cover modules), the folder of its cover modules
+# (cover.f, exclusions.txt, misses.txt) and the bench folders whose runs count
+# for it. A new block joins with one line here (and its cover folder).
+BLOCKS = {
+    "controller": ("rtl/sojourn_puf.f", "tests/cover", ("tests/tb/unit", "tests/tb/top")),
+    "health": ("rtl/health/puf_health.f", "tests/cover/health", ("tests/tb/health",)),
+    "keygen": ("rtl/keygen/puf_keygen.f", "tests/cover/keygen", ("tests/tb/keygen",)),
+    "selftest": ("rtl/selftest/puf_selftest.f", "tests/cover/selftest", ("tests/tb/selftest",)),
+    "link": ("rtl/link/puf_link.f", "tests/cover/link", ("tests/tb/link",)),
+}
+# Files outside the argument files that a build reads: included headers.
+INCLUDE_DIRS = ["rtl", "tests/tb/common", "tests/model"]
+TIMES = BUILD / "times.json"
 
 
 def benches(filters):
@@ -44,24 +76,141 @@ def benches(filters):
             yield name, folder
 
 
+def read_jobs(filters):
+    """(bench, folder, variant, run, plusargs) of every runs.txt line."""
+    jobs = []
+    for name, folder in benches(filters):
+        for line in (folder / "runs.txt").read_text().splitlines():
+            fields = line.split()
+            if fields and not fields[0].startswith("#"):
+                jobs.append((name, folder, fields[0], fields[1], fields[2:]))
+    return jobs
+
+
+def read_known():
+    known = {}
+    known_file = ROOT / "tests" / "known_issues.txt"
+    if known_file.exists():
+        for line in known_file.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                key, _, reason = line.partition(" ")
+                known[key] = reason.strip()
+    return known
+
+
 def out_dir(name, variant):
     return BUILD / name / variant
 
 
-def build(name, folder, variant):
+def build_files(build_f):
+    """Files named by an argument file, following nested -f."""
+    words = build_f.read_text().split()
+    files = []
+    for i, word in enumerate(words):
+        if word == "-f" and i + 1 < len(words):
+            files += build_files(ROOT / words[i + 1])
+        elif re.search(r"\.(sv|svh|v|c|cc|cpp|h)$", word):
+            files.append(word)
+    return files
+
+
+def cover_files(files):
+    """The cover argument files of every block whose packages (the *_pkg.sv
+    files of its list, or else its first file) the build compiles: a cover
+    module imports them, and a bind to a unit the build lacks binds nothing."""
+    found = []
+    for rtl_f, cover_dir, _ in BLOCKS.values():
+        block_f = ROOT / rtl_f
+        cover_f = ROOT / cover_dir / "cover.f"
+        if not block_f.exists() or not cover_f.exists():
+            continue
+        listed = block_f.read_text().split()
+        needs = [f for f in listed if f.endswith("_pkg.sv")] or listed[:1]
+        if needs and all(f in files for f in needs):
+            found.append(cover_f)
+    return found
+
+
+def build_cmd(name, folder, variant, coverage):
+    build_f = folder / f"build_{variant}.f"
+    files = build_files(build_f)
+    cmd = ["verilator", *VERILATOR_FLAGS]
+    inputs = [build_f, *(ROOT / f for f in files)]
+    if coverage:
+        cmd += [*COV_FLAGS, str(COV_CONFIG)]
+        inputs.append(COV_CONFIG)
+    cmd += ["--Mdir", str(out_dir(name, variant)), "-o", "Vtb", "-f", str(build_f)]
+    if coverage:
+        # After the bench's files: placed before them, Verilator 5.052 no
+        # longer finds std::process in the benches that use it.
+        for cover_f in cover_files(files):
+            cmd += ["-f", str(cover_f.relative_to(ROOT))]
+            inputs += [cover_f, *(ROOT / f for f in build_files(cover_f))]
+    return cmd, inputs
+
+
+def stamp(cmd, inputs, folder):
+    """Digest of the command and of every file the build reads."""
+    digest = hashlib.sha1(" ".join(map(str, cmd)).encode())
+    paths = set(inputs) | {p for p in folder.glob("*") if p.is_file()}
+    for d in INCLUDE_DIRS:
+        paths |= {p for p in (ROOT / d).glob("*") if p.is_file()}
+    for path in sorted(paths):
+        digest.update(str(path).encode())
+        digest.update(path.read_bytes() if path.exists() else b"missing")
+    return digest.hexdigest()
+
+
+def build(name, folder, variant, coverage=None):
+    """Builds a variant unless a build of the same inputs is there; True when
+    build/sim/<bench>/<variant>/Vtb is the build of the current inputs."""
+    coverage = coverage_on() if coverage is None else coverage
     out = out_dir(name, variant)
     out.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(out), "-o", "Vtb",
-           "-f", str(folder / f"build_{variant}.f")]
+    cmd, inputs = build_cmd(name, folder, variant, coverage)
+    want = stamp(cmd, inputs, folder)
+    stamp_file = out / "build.stamp"
+    if (out / "Vtb").exists() and stamp_file.exists() and stamp_file.read_text() == want:
+        return True
+    stamp_file.unlink(missing_ok=True)
+    (out / "Vtb").unlink(missing_ok=True)
     with open(out / "build.log", "w") as log:
         rc = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    return rc == 0 and (out / "Vtb").exists()
+    ok = rc == 0 and (out / "Vtb").exists()
+    if ok:
+        stamp_file.write_text(want)
+    return ok
+
+
+def build_stamp(name, variant):
+    stamp_file = out_dir(name, variant) / "build.stamp"
+    return stamp_file.read_text() if stamp_file.exists() else ""
+
+
+def current_stamp(name, folder, variant, coverage=True):
+    cmd, inputs = build_cmd(name, folder, variant, coverage)
+    return stamp(cmd, inputs, folder)
+
+
+def coverage_on():
+    return os.environ.get("BENCH_COVERAGE", "1") != "0"
+
+
+def dat_path(name, variant, run_name):
+    return out_dir(name, variant) / f"{run_name}.dat"
 
 
 def run(name, variant, run_name, plusargs):
+    """Runs one run; its coverage data (of an instrumented build) goes to
+    <run>.dat and its verdict with the build's stamp to <run>.result."""
     out = out_dir(name, variant)
     log_path = out / f"{run_name}.log"
-    cmd = [str(out / "Vtb"), "+verilator+rand+reset+2", *plusargs]
+    dat = dat_path(name, variant, run_name)
+    result = out / f"{run_name}.result"
+    dat.unlink(missing_ok=True)
+    result.unlink(missing_ok=True)
+    cmd = [str(out / "Vtb"), "+verilator+rand+reset+2", *plusargs,
+           f"+verilator+coverage+file+{dat}"]
     try:
         res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
                              timeout=RUN_TIMEOUT_S)
@@ -71,39 +220,130 @@ def run(name, variant, run_name, plusargs):
     log_path.write_text(text)
     ok = (rc == 0 and re.search(r"^.*TEST PASSED", text, re.M) is not None
           and re.search(r"TEST FAILED|%Error", text) is None)
+    result.write_text(json.dumps({"ok": ok, "stamp": build_stamp(name, variant),
+                                  "plusargs": plusargs}))
     measures = [line.strip() for line in text.splitlines() if line.startswith("MEASURE")]
     return ok, log_path, measures
 
 
+def run_result(name, variant, run_name, plusargs):
+    """The recorded verdict of a run if it was made by the current build."""
+    result = out_dir(name, variant) / f"{run_name}.result"
+    if not result.exists():
+        return None
+    try:
+        data = json.loads(result.read_text())
+    except ValueError:
+        return None
+    if data.get("plusargs") != plusargs or data.get("stamp") != build_stamp(name, variant):
+        return None
+    return bool(data.get("ok"))
+
+
+def workers():
+    return int(os.environ.get("BENCH_JOBS", 0)) or max(1, (os.cpu_count() or 2) // 2)
+
+
+def execute(jobs, n_workers=None, coverage=None, skip=None):
+    """Builds every variant of jobs and runs every job, runs of built variants
+    before further builds, the longest first (times of the last execution in
+    build/sim/times.json). skip(job) True: the job is not run again (its
+    result stands). Returns {job index: (ok, log, measures)} and
+    {(bench, variant): built}."""
+    n_workers = n_workers or workers()
+    times = {}
+    if TIMES.exists():
+        try:
+            times = json.loads(TIMES.read_text())
+        except ValueError:
+            times = {}
+    pending = {}
+    for index, job in enumerate(jobs):
+        if skip and skip(job):
+            continue
+        pending.setdefault((job[0], job[2]), []).append(index)
+    folders = {(j[0], j[2]): j[1] for j in jobs}
+    results, built = {}, {}
+    heap, lock = [], threading.Condition()
+    state = {"outstanding": 0, "seq": 0}
+
+    def push(priority, task):
+        state["seq"] += 1
+        state["outstanding"] += 1
+        heapq.heappush(heap, (priority, state["seq"], task))
+
+    def run_task(index):
+        job = jobs[index]
+        started = time.monotonic()
+        if built[(job[0], job[2])]:
+            res = run(job[0], job[2], job[3], job[4])
+        else:
+            res = (False, out_dir(job[0], job[2]) / "build.log", [])
+        with lock:
+            times[f"run {job[0]}/{job[3]}"] = round(time.monotonic() - started, 1)
+            results[index] = res
+
+    def build_task(key):
+        started = time.monotonic()
+        ok = build(key[0], folders[key], key[1], coverage)
+        with lock:
+            times[f"build {key[0]}/{key[1]}"] = round(time.monotonic() - started, 1)
+            built[key] = ok
+            for index in pending[key]:
+                job = jobs[index]
+                push((0, -times.get(f"run {job[0]}/{job[3]}", 0.0)), lambda i=index: run_task(i))
+
+    with lock:
+        for key in pending:
+            cost = times.get(f"build {key[0]}/{key[1]}", 60.0) + sum(
+                times.get(f"run {jobs[i][0]}/{jobs[i][3]}", 1.0) for i in pending[key])
+            push((1, -cost), lambda k=key: build_task(k))
+
+    def worker():
+        while True:
+            with lock:
+                while not heap and state["outstanding"]:
+                    lock.wait()
+                if not heap:
+                    return
+                _, _, task = heapq.heappop(heap)
+            try:
+                task()
+            finally:
+                with lock:
+                    state["outstanding"] -= 1
+                    lock.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, n_workers))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    BUILD.mkdir(parents=True, exist_ok=True)
+    old = {}
+    if TIMES.exists():
+        try:
+            old = json.loads(TIMES.read_text())
+        except ValueError:
+            old = {}
+    old.update(times)
+    TIMES.write_text(json.dumps(old, indent=0, sort_keys=True))
+    return results, built
+
+
 def main():
     filters = sys.argv[1:]
-    known = {}
-    known_file = ROOT / "tests" / "known_issues.txt"
-    if known_file.exists():
-        for line in known_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                key, _, reason = line.partition(" ")
-                known[key] = reason.strip()
-    jobs = []
-    for name, folder in benches(filters):
-        for line in (folder / "runs.txt").read_text().splitlines():
-            fields = line.split()
-            if fields and not fields[0].startswith("#"):
-                jobs.append((name, folder, fields[0], fields[1], fields[2:]))
+    started = time.monotonic()
+    known = read_known()
+    jobs = read_jobs(filters)
     if not jobs:
         print("no bench matched")
         print("0 passed, 1 failed")
         return 1
-    workers = int(os.environ.get("BENCH_JOBS", 0)) or max(1, (os.cpu_count() or 2) // 2)
-    variants = sorted({(n, f, v) for n, f, v, _, _ in jobs}, key=lambda x: (x[0], x[2]))
-    with cf.ThreadPoolExecutor(workers) as pool:
-        built = dict(zip([(n, v) for n, _, v in variants],
-                         pool.map(lambda x: build(*x), variants)))
-        results = list(pool.map(
-            lambda j: (j, run(j[0], j[2], j[3], j[4]) if built[(j[0], j[2])]
-                       else (False, out_dir(j[0], j[2]) / "build.log", [])), jobs))
+    results, _ = execute(jobs)
     passed = failed = known_fail = 0
-    for (name, _, variant, run_name, _), (ok, log, measures) in results:
+    for index, (name, _, variant, run_name, _) in enumerate(jobs):
+        ok, log, measures = results[index]
         key = f"{name}/{run_name}"
         for m in measures:
             print(f"  {key}: {m}")
@@ -117,6 +357,8 @@ def main():
             failed += 1
             print(f"FAIL {key} log {log.relative_to(ROOT)}")
     print(f"known issues failing as listed: {known_fail}")
+    print(f"bench time {time.monotonic() - started:.0f} s, {len(jobs)} runs, "
+          f"coverage data {'kept' if coverage_on() else 'off'}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
