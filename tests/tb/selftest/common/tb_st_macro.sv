@@ -44,6 +44,7 @@ module tb_st_macro
 
   chandle fault_h = null;
   int unsigned aperture_ps = 100;
+  bit debug = 1'b0;  // +macro_debug: one line per launch
   realtime launch_time = 0.0;
   int generation = 0;
   bit healthy_r1;
@@ -80,6 +81,7 @@ module tb_st_macro
   initial begin
     done_q = 1'b0;
     if (!$value$plusargs("sync_aperture_ps=%d", aperture_ps)) aperture_ps = 100;
+    debug = $test$plusargs("macro_debug");
   end
 
   function automatic void fail(string msg);
@@ -162,6 +164,10 @@ module tb_st_macro
     done_q = 1'b1;
     if (index < latency_q.size() && latency_q[index] == ST_DONE_NEVER) begin
       latency_q[index] = int'(rise_ps) / int'(PERIOD_PS) + 2;
+    end
+    if (debug) begin
+      $display("macro: launch %0d done at launch + %0.0f ps, k %0d (cycle %0d)", index, rise_ps,
+               latency_q[index], cycle_i);
     end
   endtask
 

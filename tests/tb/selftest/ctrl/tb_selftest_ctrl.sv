@@ -523,6 +523,7 @@ module tb_selftest_ctrl
     longint noise;
     st_configure_macro(chip, noise);
     st_start();
+    wait (st_busy === 1'b1);
     wait (st_busy === 1'b0);
     repeat (2) @(posedge clk);
     st_check_b(what, -1, -1, 1'b1);
@@ -692,10 +693,9 @@ module tb_selftest_ctrl
     st_configure_macro(chip, noise);
     auto_strap = 1'b1;
     reset_both(int'(rand64() % 2400) + 1, rel);
-    if (!st_busy) begin
-      @(posedge clk);
-      if (!st_busy) fail("strap: selftest_busy_o not high after reset");
-    end
+    // Edge 1 after reset is the start; busy from edge 2 on.
+    repeat (3) @(posedge clk);
+    if (!st_busy) fail("strap: selftest_busy_o not high after reset");
     wait (st_busy === 1'b0);
     auto_strap = 1'b0;
     repeat (2) @(posedge clk);

@@ -154,6 +154,10 @@ module tb_selftest
     irq_now    = irq;
     if (rst_ni && monitor_on) begin
       if (launch_now && !launch_p) launch_edges.push_back(cycle_q - 1);
+      if (!launch_now && launch_p && u_macro.debug) begin
+        $display("bench: launch %0d fell at edge %0d, rose at %0d", launch_edges.size() - 1,
+                 cycle_q - 1, launch_edges[$]);
+      end
       if (busy_now && !busy_p) busy_rise_edge = cycle_q - 1;
       if (!busy_now && busy_p) busy_fall_edge = cycle_q - 1;
       if (irq_now && !irq_p) irq_rise_edges.push_back(cycle_q - 1);

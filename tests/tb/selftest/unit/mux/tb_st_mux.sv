@@ -21,11 +21,11 @@ module tb_st_mux #(
   logic                  puf_delay_sel;
   logic                  puf_launch;
 
+  // The specification's unit interfaces give every unit clk_i and rst_ni;
+  // this combinational unit has neither (reported).
   puf_selftest_mux #(
       .N_STAGES(N_STAGES)
   ) u_dut (
-      .clk_i              (clk),
-      .rst_ni             (rst_ni),
       .seq_mux_owner_i    (owner),
       .ctrl_challenge_i   (ctrl_challenge),
       .ctrl_delay_sel_i   (ctrl_delay_sel),

@@ -12,45 +12,45 @@ module tb_st_seq
     parameter int unsigned N_STAGES    = 64,
     parameter int unsigned EVAL_CYCLES = 4
 );
-`include "tb_common.svh"
+  `include "tb_common.svh"
 
   localparam int unsigned ERR_EVAL_TIMEOUT = 6;  // the evaluation controller's codes
   localparam int unsigned ERR_EVAL_STUCK = 7;
 
-  logic                  clk = 1'b0;
-  logic                  rst_ni = 1'b0;
-  longint                cycle_q = 0;
+  logic                        clk = 1'b0;
+  logic                        rst_ni = 1'b0;
+  longint                      cycle_q = 0;
 
-  logic                  start = 1'b0;
-  logic                  abort = 1'b0;
-  st_cfg_t               cfg;
-  st_status_t            status;
-  logic                  csr_done;
-  logic                  csr_error;
-  logic   [        23:0] csr_evals;
-  logic                  lfsr_load;
-  logic                  lfsr_step;
-  logic   [N_STAGES-1:0] lfsr_chal;
-  logic                  req_valid;
-  logic                  req_ready;
-  logic                  result_valid = 1'b0;
-  logic                  eval_error = 1'b0;
-  logic   [         3:0] eval_err_code = '0;
-  logic                  eval_launch = 1'b0;
-  logic                  zeroize;
-  logic                  cnt_start;
-  logic                  cnt_take;
-  st_eval_tag_t          cnt_tag;
-  logic   [         4:0] cnt_latency;
-  st_tests_t             cause = '0;
-  logic                  ctrl_launch = 1'b0;
-  logic                  done_pin = 1'b0;
-  logic                  owner;
-  logic   [N_STAGES-1:0] mux_challenge;
-  logic                  mux_delay_sel;
-  logic                  busy;
-  logic                  pass;
-  logic                  failed;
+  logic                        start = 1'b0;
+  logic                        abort = 1'b0;
+  st_cfg_t                     cfg;
+  st_status_t                  status;
+  logic                        csr_done;
+  logic                        csr_error;
+  logic         [        23:0] csr_evals;
+  logic                        lfsr_load;
+  logic                        lfsr_step;
+  logic         [N_STAGES-1:0] lfsr_chal;
+  logic                        req_valid;
+  logic                        req_ready;
+  logic                        result_valid = 1'b0;
+  logic                        eval_error = 1'b0;
+  logic         [         3:0] eval_err_code = '0;
+  logic                        eval_launch = 1'b0;
+  logic                        zeroize;
+  logic                        cnt_start;
+  logic                        cnt_take;
+  st_eval_tag_t                cnt_tag;
+  logic         [         4:0] cnt_latency;
+  st_tests_t                   cause = '0;
+  logic                        ctrl_launch = 1'b0;
+  logic                        done_pin = 1'b0;
+  logic                        owner;
+  logic         [N_STAGES-1:0] mux_challenge;
+  logic                        mux_delay_sel;
+  logic                        busy;
+  logic                        pass;
+  logic                        failed;
 
   // The specification's unit interface lists EVAL_CYCLES for this unit; the
   // RTL has only N_STAGES (reported; the sequencer needs no timeout of its own).
@@ -263,28 +263,60 @@ module tb_st_seq
         int k_exp;
         j = take_count;
         k_exp = (j < latency_plan.size()) ? latency_plan[j] : int'(EVAL_CYCLES) + 1;
-        if (int'(cnt_tag.test) != st_dpi_eval_field(model_h, j, 0) ||
-            int'(cnt_tag.dsel) != st_dpi_eval_field(model_h, j, 1) ||
+        if (int'(cnt_tag.test) != st_dpi_eval_field(
+                model_h, j, 0
+            ) || int'(cnt_tag.dsel) != st_dpi_eval_field(
+                model_h, j, 1
+            ) ||
             // second is defined for the pairs of DELAY and STAGE only
-            (st_dpi_eval_field(model_h, j, 0) >= TEST_DELAY &&
-             int'(cnt_tag.second) != st_dpi_eval_field(model_h, j, 3)) ||
-            (st_dpi_eval_field(model_h, j, 0) == TEST_STAGE &&
-             int'(cnt_tag.stage) != st_dpi_eval_field(model_h, j, 2))) begin
-          fail($sformatf("take %0d: tag test %0d dsel %0d second %0d stage %0d, model %0d %0d %0d %0d",
-                         j, cnt_tag.test, cnt_tag.dsel, cnt_tag.second, cnt_tag.stage,
-                         st_dpi_eval_field(model_h, j, 0), st_dpi_eval_field(model_h, j, 1),
-                         st_dpi_eval_field(model_h, j, 3), st_dpi_eval_field(model_h, j, 2)));
+            (st_dpi_eval_field(
+                model_h, j, 0
+            ) >= TEST_DELAY && int'(cnt_tag.second) != st_dpi_eval_field(
+                model_h, j, 3
+            )) || (st_dpi_eval_field(
+                model_h, j, 0
+            ) == TEST_STAGE && int'(cnt_tag.stage) != st_dpi_eval_field(
+                model_h, j, 2
+            ))) begin
+          fail($sformatf(
+               "take %0d: tag test %0d dsel %0d second %0d stage %0d, model %0d %0d %0d %0d",
+               j,
+               cnt_tag.test,
+               cnt_tag.dsel,
+               cnt_tag.second,
+               cnt_tag.stage,
+               st_dpi_eval_field(
+                   model_h, j, 0
+               ),
+               st_dpi_eval_field(
+                   model_h, j, 1
+               ),
+               st_dpi_eval_field(
+                   model_h, j, 3
+               ),
+               st_dpi_eval_field(
+                   model_h, j, 2
+               )
+               ));
         end
-        if (cnt_tag.last_test != (j + 1 == st_dpi_num_evals(model_h) ||
-                                  st_dpi_eval_field(model_h, j + 1, 0) != st_dpi_eval_field(
+        if (cnt_tag.last_test != (j + 1 == st_dpi_num_evals(
+                model_h
+            ) || st_dpi_eval_field(
+                model_h, j + 1, 0
+            ) != st_dpi_eval_field(
                 model_h, j, 0
             ))) begin
           fail($sformatf("take %0d: last_test %b", j, cnt_tag.last_test));
         end
-        if (st_dpi_eval_field(model_h, j, 0) == TEST_STAGE &&
-            cnt_tag.last_stage != (st_dpi_eval_field(model_h, j, 3) == 1 &&
-                                   (j + 1 == st_dpi_num_evals(model_h) ||
-                                    st_dpi_eval_field(model_h, j + 1, 2) != st_dpi_eval_field(
+        if (st_dpi_eval_field(
+                model_h, j, 0
+            ) == TEST_STAGE && cnt_tag.last_stage != (st_dpi_eval_field(
+                model_h, j, 3
+            ) == 1 && (j + 1 == st_dpi_num_evals(
+                model_h
+            ) || st_dpi_eval_field(
+                model_h, j + 1, 2
+            ) != st_dpi_eval_field(
                 model_h, j, 2
             )))) begin
           fail($sformatf("take %0d: last_stage %b", j, cnt_tag.last_stage));
@@ -320,12 +352,12 @@ module tb_st_seq
 
   typedef struct {
     bit [4:0] en;
-    int log2k;
-    int timeout_at;    // launch index with a timeout, -1 none
-    int stuck_at;      // launch index with a stuck done, -1 none
-    int abort_at;      // cycle after A of an abort, -1 none
-    int conflict_at;   // cycle after A of a controller launch, -1 none
-    int ctrl_acquire;  // controller launch high for this many cycles from A
+    int       log2k;
+    int       timeout_at;    // launch index with a timeout, -1 none
+    int       stuck_at;      // launch index with a stuck done, -1 none
+    int       abort_at;      // cycle after A of an abort, -1 none
+    int       conflict_at;   // cycle after A of a controller launch, -1 none
+    int       ctrl_acquire;  // controller launch high for this many cycles from A
     bit [4:0] cause;
   } run_t;
 
@@ -344,10 +376,13 @@ module tb_st_seq
     cfg.stage_log2k = 4'd4;
     st_dpi_cfg_reset(model_h);
     void'(st_dpi_cfg_write(model_h, int'(ST_TEST_EN), int'(r.en)));
+    seed = {1'b0, cfg.seed};
     for (int w = 0; w < 4; w++) begin
-      void'(st_dpi_cfg_write(model_h, int'(ST_SEED0) + 4 * w, int'({1'b0, cfg.seed}[32*w+:32])));
+      void'(st_dpi_cfg_write(model_h, int'(ST_SEED0) + 4 * w, int'(seed[32*w+:32])));
     end
-    void'(st_dpi_cfg_write(model_h, int'(ST_TIMING_CFG), r.log2k | (2 << 8) | ((EVAL_CYCLES + 1) << 16)));
+    void'(st_dpi_cfg_write(
+        model_h, int'(ST_TIMING_CFG), r.log2k | (2 << 8) | ((EVAL_CYCLES + 1) << 16)
+    ));
     void'(st_dpi_cfg_write(model_h, int'(ST_BIAS_CFG), r.log2k));
     void'(st_dpi_cfg_write(model_h, int'(ST_CONS_CFG), r.log2k));
     void'(st_dpi_cfg_write(model_h, int'(ST_DELAY_CFG), r.log2k));
@@ -438,10 +473,15 @@ module tb_st_seq
     // controller's launch falls (the done pin stays low).
     if (owner_rise >= 0 &&
         owner_rise - a_edge != ((r.ctrl_acquire > 0) ? r.ctrl_acquire + 1 : 2)) begin
-      fail($sformatf("%s: owner rose at A+%0d, expected A+%0d", name, owner_rise - a_edge,
-                     (r.ctrl_acquire > 0) ? r.ctrl_acquire + 1 : 2));
+      fail($sformatf(
+           "%s: owner rose at A+%0d, expected A+%0d",
+           name,
+           owner_rise - a_edge,
+           (r.ctrl_acquire > 0) ? r.ctrl_acquire + 1 : 2
+           ));
     end
-    if (busy_rise - a_edge != 1) fail($sformatf("%s: busy rose at A+%0d", name, busy_rise - a_edge));
+    if (busy_rise - a_edge != 1)
+      fail($sformatf("%s: busy rose at A+%0d", name, busy_rise - a_edge));
     for (int j = 0; j < launch_edge_q.size(); j++) begin
       bit [127:0] chal_exp;
       st_dpi_eval_chal(model_h, j, chal_exp);
@@ -452,35 +492,71 @@ module tb_st_seq
         break;
       end
       if (launch_edge_q[j] - a_edge != st_dpi_time(model_h, TIME_LAUNCH, j)) begin
-        fail($sformatf("%s: launch %0d at A+%0d, model A+%0d", name, j, launch_edge_q[j] - a_edge,
-                       st_dpi_time(model_h, TIME_LAUNCH, j)));
+        fail($sformatf(
+             "%s: launch %0d at A+%0d, model A+%0d",
+             name,
+             j,
+             launch_edge_q[j] - a_edge,
+             st_dpi_time(
+                 model_h, TIME_LAUNCH, j
+             )
+             ));
         break;
       end
     end
-    if (take_count != st_dpi_result(model_h, RES_EVAL_COUNT) ||
-        int'(csr_evals) != take_count) begin
-      fail($sformatf("%s: %0d takes, evals %0d, model %0d", name, take_count, csr_evals,
-                     st_dpi_result(model_h, RES_EVAL_COUNT)));
+    if (take_count != st_dpi_result(model_h, RES_EVAL_COUNT) || int'(csr_evals) != take_count) begin
+      fail($sformatf(
+           "%s: %0d takes, evals %0d, model %0d",
+           name,
+           take_count,
+           csr_evals,
+           st_dpi_result(
+               model_h, RES_EVAL_COUNT
+           )
+           ));
     end
     if (int'(status.err_code) != err || (err != 0 && int'(status.err_test) != st_dpi_result(
             model_h, RES_ERR_TEST
         ) && r.abort_at < 0 && r.conflict_at < 0)) begin
-      fail($sformatf("%s: error %0d test %0d, model %0d %0d", name, status.err_code,
-                     status.err_test, err, st_dpi_result(model_h, RES_ERR_TEST)));
+      fail($sformatf(
+           "%s: error %0d test %0d, model %0d %0d",
+           name,
+           status.err_code,
+           status.err_test,
+           err,
+           st_dpi_result(
+               model_h, RES_ERR_TEST
+           )
+           ));
     end
     if (err != 0 && error_strobe - a_edge != st_dpi_time(model_h, TIME_LATCH, 0)) begin
-      fail($sformatf("%s: error strobe at A+%0d, latch A+%0d", name, error_strobe - a_edge,
-                     st_dpi_time(model_h, TIME_LATCH, 0)));
+      fail($sformatf(
+           "%s: error strobe at A+%0d, latch A+%0d",
+           name,
+           error_strobe - a_edge,
+           st_dpi_time(
+               model_h, TIME_LATCH, 0
+           )
+           ));
     end
     if (st_dpi_result(model_h, RES_BLOCKED)) begin
       if (!busy || busy_fall >= 0 || pass || failed) fail({name, ": stuck done must keep the run"});
     end else begin
       bit pass_exp = (err == 0) && (r.cause == 0);
       if (busy_fall < 0) fail({name, ": the run did not end"});
-      if (st_dpi_time(model_h, TIME_END, 0) >= 0 &&
-          busy_fall - a_edge != st_dpi_time(model_h, TIME_END, 0)) begin
-        fail($sformatf("%s: R at A+%0d, model A+%0d", name, busy_fall - a_edge, st_dpi_time(
-                       model_h, TIME_END, 0)));
+      if (st_dpi_time(
+              model_h, TIME_END, 0
+          ) >= 0 && busy_fall - a_edge != st_dpi_time(
+              model_h, TIME_END, 0
+          )) begin
+        fail($sformatf(
+             "%s: R at A+%0d, model A+%0d",
+             name,
+             busy_fall - a_edge,
+             st_dpi_time(
+                 model_h, TIME_END, 0
+             )
+             ));
       end
       if (owner_fall >= 0 && owner_fall != busy_fall) fail({name, ": owner did not fall at R"});
       if (pass != pass_exp || failed != !pass_exp) begin
@@ -488,13 +564,19 @@ module tb_st_seq
       end
       if (err == 0 && (done_strobe != busy_fall || !status.result_valid ||
                        5'(status.run_en) != r.en)) begin
-        fail($sformatf("%s: done strobe at %0d, R %0d, result_valid %b", name, done_strobe,
-                       busy_fall, status.result_valid));
+        fail($sformatf(
+             "%s: done strobe at %0d, R %0d, result_valid %b",
+             name,
+             done_strobe,
+             busy_fall,
+             status.result_valid
+             ));
       end
       if (err != 0 && (done_strobe >= 0 || status.result_valid)) begin
         fail({name, ": an error released a result"});
       end
-      if (owner || mux_challenge != '0 || mux_delay_sel) fail({name, ": macro inputs not released"});
+      if (owner || mux_challenge != '0 || mux_delay_sel)
+        fail({name, ": macro inputs not released"});
     end
     $display("%s: err %0d takes %0d pass %b fail %b", name, err, take_count, pass, failed);
     runs_checked++;
@@ -516,7 +598,7 @@ module tb_st_seq
 
   task automatic do_run(input string name, input run_t r);
     srv_name = name;
-    srv_run = r;
+    srv_run  = r;
     srv_req++;
     wait (srv_ack == srv_req);
   endtask
