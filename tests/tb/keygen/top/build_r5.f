@@ -11,6 +11,7 @@ tests/tb/keygen/top/tb_kg_zero_fsm.sv
 tests/tb/keygen/top/tb_kg_zero_rep.sv
 tests/tb/keygen/top/tb_kg_zero_sha.sv
 tests/tb/keygen/top/tb_kg_zero_enc.sv
+tests/tb/keygen/top/tb_kg_zero_kdf.sv
 tests/tb/keygen/top/tb_kg_zero_bind.sv
 tests/tb/keygen/top/tb_keygen.sv
 tests/model/keygen/kg_model.c
