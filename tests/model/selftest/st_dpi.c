@@ -174,7 +174,7 @@ void st_dpi_set_latency(void *h, int index, int k) {
 /* Bench events in cycles after the START acceptance edge (-1: none). */
 void st_dpi_set_events(void *h, int acquire_edge, int abort_cycle,
                        int conflict_cycle, int done_stuck_at_start,
-                       int pre_draws) {
+                       int pre_draws, int done_stays_high) {
   st_dpi_model_t *m = (st_dpi_model_t *)h;
   if (m == NULL) return;
   m->events.acquire_edge = acquire_edge;
@@ -182,6 +182,7 @@ void st_dpi_set_events(void *h, int acquire_edge, int abort_cycle,
   m->events.conflict_cycle = conflict_cycle;
   m->events.done_stuck_at_start = done_stuck_at_start;
   m->events.pre_draws = pre_draws;
+  m->events.done_stays_high = done_stays_high;
 }
 
 static void dpi_plan(st_dpi_model_t *m) {

@@ -257,6 +257,7 @@ void st_events_none(st_events_t *ev) {
   ev->conflict_cycle = -1;
   ev->done_stuck_at_start = 0;
   ev->pre_draws = 0;
+  ev->done_stays_high = 0;
 }
 
 static int rel(const pm_result_t *r) { return r->r1 == r->r2 && r->r2 == r->r3; }
@@ -399,7 +400,7 @@ void st_run(const st_plan_t *p, st_macro_t *macro, st_latency_fn latency,
       res->stop_eval = j;
       res->latch_edge = macro_cycle + 1;
       if (macro_code == ST_ERR_MACRO_STUCK) {
-        res->release_blocked = 1;
+        res->release_blocked = ev->done_stays_high;
       } else if (k == ST_DONE_NEVER) {
         res->end_edge = macro_cycle + 2;
       }

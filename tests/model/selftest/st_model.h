@@ -152,6 +152,7 @@ typedef struct {
   long conflict_cycle;
   int done_stuck_at_start; /* done high from before the start */
   int pre_draws; /* controller evaluations on the macro before the first */
+  int done_stays_high; /* a stuck done never falls again: no end (5.6) */
 } st_events_t;
 
 void st_events_none(st_events_t *ev);

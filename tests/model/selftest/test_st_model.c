@@ -320,10 +320,17 @@ static void test_plan_and_timeline(void) {
           "an error releases no count; EVAL_COUNT readable");
     st_result_free(&res);
     lat.special_value = ST_DONE_STUCK;
-    run_chip(&plan, 7, 8, &none, &lat, NULL, &res);
+    st_events_none(&ev);
+    ev.done_stays_high = 1;
+    run_chip(&plan, 7, 8, &none, &lat, &ev, &res);
     check(res.err == ST_ERR_MACRO_STUCK && res.release_blocked && !res.fail && !res.pass &&
               res.latch_edge == res.launch_edge[40] + 3,
           "stuck done at a launch: latch L+3, the run never ends");
+    st_result_free(&res);
+    ev.done_stays_high = 0;
+    run_chip(&plan, 7, 8, &none, &lat, &ev, &res);
+    check(res.err == ST_ERR_MACRO_STUCK && !res.release_blocked && res.fail && res.end_edge < 0,
+          "stuck done at a launch that falls again: the run ends with fail");
     st_result_free(&res);
     lat_init(&lat, 3, 4, 1);
     st_events_none(&ev);

@@ -147,6 +147,7 @@ module tb_st_macro
     realtime rise_ps;
     realtime phase_ps;
     realtime edge_ps;
+    realtime wait_ns;
     rise_ps  = ($realtime - launch_time) * 1000.0 + real'(fault.done_late_ps);
     edge_ps  = real'(int'(rise_ps) / int'(PERIOD_PS) + 1) * real'(PERIOD_PS);
     phase_ps = rise_ps - (edge_ps - real'(PERIOD_PS));
@@ -155,13 +156,17 @@ module tb_st_macro
     end else if (phase_ps > real'(PERIOD_PS - aperture_ps - GUARD_PS)) begin
       rise_ps = edge_ps + real'(GUARD_PS);
     end
-    #((launch_time + rise_ps / 1000.0) - $realtime);
+    // A zero delay would resume only at the next event of the simulator
+    // (a clock edge): wait only for a positive time.
+    wait_ns = (launch_time + rise_ps / 1000.0) - $realtime;
+    if (wait_ns > 0.0005) #(wait_ns);
     if (generation != my_gen || !launch_i) return;
     if (macro_r1 !== healthy_r1 || macro_r2 !== healthy_r2 || macro_r3 !== healthy_r3) begin
       fail("the fault layer's healthy result differs from the inner macro's");
     end
     stream_checks++;
     done_q = 1'b1;
+    if (fault.done_stuck_from >= 0 && index + 1 >= fault.done_stuck_from) done_stuck_high = 1'b1;
     if (index < latency_q.size() && latency_q[index] == ST_DONE_NEVER) begin
       latency_q[index] = int'(rise_ps) / int'(PERIOD_PS) + 2;
     end

@@ -75,7 +75,8 @@ package tb_st_pkg;
     input int abort_cycle,
     input int conflict_cycle,
     input int done_stuck_at_start,
-    input int pre_draws
+    input int pre_draws,
+    input int done_stays_high
   );
   import "DPI-C" function void st_dpi_run(input chandle h);
   import "DPI-C" function int st_dpi_num_evals(input chandle h);
@@ -183,6 +184,7 @@ package tb_st_pkg;
     real offset_all;       // offset seen by all three arbiters
     int  done_late_ps;     // done rises this much later
     int  done_never_from;  // from this launch on done never rises
+    int  done_stuck_from;  // done stays high from before this launch on
   } st_fault_cfg_t;
 
   function automatic st_fault_cfg_t st_fault_none();
@@ -197,6 +199,7 @@ package tb_st_pkg;
     cfg.offset_all = 0.0;
     cfg.done_late_ps = 0;
     cfg.done_never_from = -1;
+    cfg.done_stuck_from = -1;
     return cfg;
   endfunction
 

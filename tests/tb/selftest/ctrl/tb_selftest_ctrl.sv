@@ -466,7 +466,7 @@ module tb_selftest_ctrl
     for (int j = 0; j < u_macro.latency_q.size(); j++) begin
       st_dpi_set_latency(st_h, j, u_macro.latency_q[j]);
     end
-    st_dpi_set_events(st_h, 2, abort_cycle, conflict_cycle, 0, 0);
+    st_dpi_set_events(st_h, 2, abort_cycle, conflict_cycle, 0, 0, 0);
     st_dpi_run(st_h);
     launched = u_macro.latency_q.size();
     for (int j = 0; j < launched; j++) begin

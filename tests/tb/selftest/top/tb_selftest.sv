@@ -313,7 +313,6 @@ module tb_selftest
     rst_ni <= 1'b1;
     release_edge = cycle_q;
     @(posedge clk);
-    st_dpi_cfg_reset(model_h);
   endtask
 
   task automatic check_reset_state_b(input string what);
@@ -486,6 +485,7 @@ module tb_selftest
     if (r.strap) begin
       auto_strap = 1'b1;
       apply_reset_b(rand_below(2400) + 1, release_edge);
+      st_dpi_cfg_reset(model_h);
       start_edge = release_edge + 1;
       reg_write_ok(ST_IRQ_ENABLE, 32'h3);
     end else begin
@@ -511,12 +511,12 @@ module tb_selftest
     while (!(busy_fall_edge >= 0 || cycle_q > limit)) begin
       @(posedge clk);
       if (r.event_kind == EV_RESET && event_cycle >= 0 && rst_ni) break;
-      if (r.stuck_eval >= 0 && launch_edges.size() > r.stuck_eval &&
-          cycle_q > launch_edges[r.stuck_eval] + 40) begin
+      if (r.fault.done_stuck_from >= 0 && launch_edges.size() > r.fault.done_stuck_from &&
+          cycle_q > launch_edges[r.fault.done_stuck_from] + 40) begin
         break;
       end
     end
-    u_macro.done_stuck_high = 1'b0;
+    if (r.stuck_at_start) u_macro.done_stuck_high = 1'b0;
     wait fork;
     auto_strap = 1'b0;
     repeat (2) @(posedge clk);
@@ -534,7 +534,7 @@ module tb_selftest
     st_dpi_set_events(model_h, int'(acquire),
                       (r.event_kind == EV_ABORT) ? int'(event_cycle - start_edge) : -1,
                       (r.event_kind == EV_CONFLICT) ? int'(event_cycle - start_edge) : -1,
-                      int'(r.stuck_at_start), first);
+                      int'(r.stuck_at_start), first, int'(r.fault.done_stuck_from >= 0));
     st_dpi_run(model_h);
     err = st_dpi_result(model_h, RES_ERR);
     blocked = st_dpi_result(model_h, RES_BLOCKED);
@@ -568,6 +568,10 @@ module tb_selftest
              )
              ));
       end
+    end
+    // A launch cut by the reset may rise after the last edge the monitor saw.
+    if (r.event_kind == EV_RESET && launched > launch_edges.size() - first) begin
+      launched = launch_edges.size() - first;
     end
     for (int j = 0; j < launched; j++) begin
       st_dpi_eval_chal(model_h, j, chal_exp);
@@ -612,6 +616,7 @@ module tb_selftest
       end
     end
     if (r.event_kind == EV_RESET) begin
+      st_dpi_cfg_reset(model_h);
       check_reset_state_b({r.name, ": after reset in operation"});
       runs_done++;
       return;
@@ -739,6 +744,7 @@ module tb_selftest
     srv_arg = offset_ps;
     server_call(CMD_RESET);
     release_edge = srv_edge;
+    st_dpi_cfg_reset(model_h);
   endtask
 
   task automatic check_reset_state(input string what);
@@ -815,7 +821,7 @@ module tb_selftest
       r.slowest = 1'b1;
       st_dpi_model_macro(model_h, chip, noise, SIGMA, -1, 0, 0, -1, -1, -1, 0.0, 0.0);
       st_dpi_clear_latency(model_h, int'(EVAL_CYCLES) + 1);
-      st_dpi_set_events(model_h, 2, -1, -1, 0, 0);
+      st_dpi_set_events(model_h, 2, -1, -1, 0, 0, 0);
       st_dpi_run(model_h);
       ones = st_dpi_reg(model_h, int'(ST_BIAS_COUNT));
       bad = st_dpi_reg(model_h, int'(ST_CONS_COUNT));
@@ -947,11 +953,17 @@ module tb_selftest
           ) != t) begin
         fail("timeout not in the intended test");
       end
-      // The macro's done never falls: reconfigure before the next run.
+      // Done still high at a launch, falling after it: MACRO_STUCK, the run
+      // ends with fail.
       r = run_default($sformatf("stuck_test%0d", t));
       r.stuck_eval = test_start[t] + 5;
       do_run(r);
       u_macro.u_macro.stuck_eval = -1;
+      // Done stuck high for good: the run keeps the macro, busy stays high.
+      r = run_default($sformatf("stuck_hold_test%0d", t));
+      r.fault.done_stuck_from = test_start[t] + 4;
+      do_run(r);
+      u_macro.done_stuck_high = 1'b0;
       u_macro.configure(1, 2, SIGMA, 3);
       repeat (4) @(posedge clk);
       // A macro that stays stuck keeps the block busy; reset recovers it.
@@ -990,7 +1002,7 @@ module tb_selftest
       bus(1'b1, ST_CTRL, 32'h1, 4'hF, 1'b1, rsp_start);
       bus(1'b1, ST_CTRL, 32'h2, 4'hF, 1'b0, rsp_abort);
       start_edge = bus_rsp[bus_completed-2].accept_cycle;
-      st_dpi_set_events(model_h, 1000, int'(rsp_abort.accept_cycle - start_edge), -1, 0, 0);
+      st_dpi_set_events(model_h, 1000, int'(rsp_abort.accept_cycle - start_edge), -1, 0, 0, 0);
       st_dpi_run(model_h);
       repeat (20) @(posedge clk);
       ctrl_launch <= 1'b0;

@@ -466,7 +466,7 @@ module tb_st_seq
     st_dpi_clear_latency(model_h, int'(EVAL_CYCLES) + 1);
     foreach (latency_plan[j]) st_dpi_set_latency(model_h, j, latency_plan[j]);
     st_dpi_set_events(model_h, (r.ctrl_acquire > 0) ? r.ctrl_acquire + 1 : 2, r.abort_at,
-                      r.conflict_at, 0, 0);
+                      r.conflict_at, 0, 0, int'(r.stuck_at >= 0));
     st_dpi_run(model_h);
     err = st_dpi_result(model_h, RES_ERR);
     // The hand-over condition first holds in the cycle after the
