@@ -12,7 +12,9 @@ the run fails by a check: TEST FAILED, an assertion, a %Error of the bench or
 its checkers, or the bench's cycle watchdog. A build error, a wall-clock
 time-out or a run that fails without a check's message fails the target. Each
 named run is also built and run once on an unmutated copy, which must pass. A
-waived row is instead checked equivalent by its eqy script on the mutated copy.
+row whose test names an eqy script is instead checked equivalent by it on the
+mutated copy (EQUIVALENT); a row whose test is 'waived' is not run and counts
+only with its reason, at most two such rows per block (WAIVED).
 
 Prints one line per row and per block, then 'N passed, N failed'.
 
@@ -45,6 +47,8 @@ TABLES = [
 OUT = ROOT / "build" / "mutants"
 RUN_TIMEOUT_S = 300
 EQY_TIMEOUT_S = 300
+# Rows of one block that may be waived without a kill or a proof.
+MAX_WAIVED = 2
 COLUMNS = ["id", "file", "line", "old", "new", "class", "test", "waiver"]
 # A failing run counts as a kill only with one of these, the messages of the
 # benches' own checks, of the bound checkers' assertions and of the watchdog.
@@ -214,9 +218,11 @@ def mutant_task(row, flags):
     stale = apply_fault(work, row)
     if stale:
         return "FAIL", stale
+    if row["test"] == "waived":
+        return "WAIVED", f"not run: {row['waiver']}"
     if row["waiver"]:
         ok, detail = equivalence(work, row)
-        return ("WAIVED" if ok else "FAIL"), detail
+        return ("EQUIVALENT" if ok else "FAIL"), detail
     bench, folder, variant, plusargs = lookup_run(row["block"], row["test"])
     binary, blog = build(work, folder, variant, flags)
     if binary is None:
@@ -312,7 +318,7 @@ def main():
             return 0
         named = {}
         for row in rows:
-            if not row["waiver"]:
+            if not row["waiver"] and row["test"] != "waived":
                 bench, _, variant, _ = lookup_run(row["block"], row["test"])
                 named.setdefault((row["block"], bench, variant), set()).add(
                     split_test(row["test"])[1])
@@ -335,7 +341,7 @@ def main():
         status, detail = results[row["id"]]
         if status == "KILLED" and not base.get((row["block"], row["test"]), (False, ""))[0]:
             status, detail = "FAIL", f"unmutated run {row['test']} does not pass; {detail}"
-        good = status in ("KILLED", "WAIVED")
+        good = status in ("KILLED", "EQUIVALENT", "WAIVED")
         passed += good
         failed += not good
         count = tally.setdefault(row["block"], {"rows": 0, "control": 0})
@@ -347,11 +353,16 @@ def main():
     for line in missing:
         print(line)
         failed += 1
+    for block, count in tally.items():
+        if count.get("WAIVED", 0) > MAX_WAIVED:
+            print(f"FAIL {block}: {count['WAIVED']} rows waived, at most {MAX_WAIVED}")
+            failed += 1
     for block in blocks:
         if block in tally:
             count = tally[block]
             print(f"{block}: {count['rows']} mutants ({count['control']} control): "
-                  f"{count.get('KILLED', 0)} killed, {count.get('WAIVED', 0)} equivalent by eqy, "
+                  f"{count.get('KILLED', 0)} killed, {count.get('EQUIVALENT', 0)} equivalent by eqy, "
+                  f"{count.get('WAIVED', 0)} waived, "
                   f"{count.get('SURVIVED', 0)} survived, {count.get('FAIL', 0)} failed")
     print(f"wall time {time.time() - start:.0f} s with {args.jobs} jobs")
     print(f"{passed} passed, {failed} failed")

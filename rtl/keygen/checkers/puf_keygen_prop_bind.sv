@@ -12,24 +12,27 @@ bind puf_kg_keyreg puf_kg_keyreg_prop u_keyreg_prop (
     .key_csr_valid_o (key_csr_valid_o)
 );
 bind puf_kg_bch_dec puf_kg_bch_dec_prop u_dec_prop (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .fsm_dec_start_i  (fsm_dec_start_i),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .fsm_dec_start_i(fsm_dec_start_i),
     .fsm_all_zeroize_i(fsm_all_zeroize_i),
-    .dec_rep_rotate_o (dec_rep_rotate_o),
-    .dec_rep_flip_o   (dec_rep_flip_o),
-    .dec_fsm_done_o   (dec_fsm_done_o),
-    .dec_fsm_fail_o   (dec_fsm_fail_o),
-    .dec_csr_outer_o  (dec_csr_outer_o),
-    .dec_idle         (dec_state_q == DEC_IDLE),
-    .dec_wait         (dec_state_q == DEC_BM_WAIT),
-    .dec_chien        (dec_state_q == DEC_CHIEN),
-    .dec_step_q       (dec_step_q),
-    .dec_bm_start     (dec_bm_start),
-    .bm_dec_done      (bm_dec_done),
-    .bm_busy_q        (u_bm.bm_busy_q),
-    .bm_update_q      (u_bm.bm_update_q),
-    .bm_iter_q        (u_bm.bm_iter_q)
+    .dec_rep_rotate_o(dec_rep_rotate_o),
+    .dec_rep_flip_o(dec_rep_flip_o),
+    .dec_fsm_done_o(dec_fsm_done_o),
+    .dec_fsm_fail_o(dec_fsm_fail_o),
+    .dec_csr_outer_o(dec_csr_outer_o),
+    .dec_idle(dec_state_q == DEC_IDLE),
+    .dec_wait(dec_state_q == DEC_BM_WAIT),
+    .dec_chien(dec_state_q == DEC_CHIEN),
+    .dec_step_q(dec_step_q),
+    .dec_bm_start(dec_bm_start),
+    .bm_dec_done(bm_dec_done),
+    .bm_busy_q(u_bm.bm_busy_q),
+    .bm_update_q(u_bm.bm_update_q),
+    .bm_iter_q(u_bm.bm_iter_q),
+    .dec_secrets_zero (u_bm.bm_lambda_q == '0 && u_bm.bm_b_q == '0 && u_bm.bm_delta_q == '0 &&
+                       u_bm.bm_gamma_q == '0 && u_bm.bm_len_q == '0 && u_bm.bm_chain_q == '0 &&
+                       u_syn.syn_odd_q == '0 && u_chien.chien_term_q == '0)
 );
 bind puf_kg_fsm puf_kg_fsm_prop u_fsm_prop (
     .clk_i                (clk_i),

@@ -1,8 +1,9 @@
 // Proof properties of puf_kg_bch_dec: the fixed decoder schedule of key
 // generator specification section 7.5 (done exactly 83 cycles after a start,
 // rotations in the syndrome and Chien passes only, flips in the Chien pass
-// only, Berlekamp-Massey from cycle 33 to its done in cycle 50) and the result
-// code with done. Yosys proves the FORMAL form; Verilator checks the same.
+// only, Berlekamp-Massey from cycle 33 to its done in cycle 50), the result
+// code with done, and the decoder's secrets cleared by reset. Yosys proves the
+// FORMAL form; Verilator checks the same.
 module puf_kg_bch_dec_prop
   import puf_keygen_pkg::*;
 (
@@ -29,7 +30,10 @@ module puf_kg_bch_dec_prop
     input logic                  bm_dec_done,
     input logic                  bm_busy_q,
     input logic                  bm_update_q,
-    input logic [           2:0] bm_iter_q
+    input logic [           2:0] bm_iter_q,
+    // Every secret register of the decoder (syndromes, Lambda, B, delta,
+    // gamma, L, the syndrome chain and the Chien terms) reads 0.
+    input logic                  dec_secrets_zero
 );
 
   // Cycles of the run, counted from the start strobe's cycle s = 0.
@@ -48,6 +52,7 @@ module puf_kg_bch_dec_prop
   localparam logic [KG_OUTER_W-1:0] PROP_OUTER_MAX = KG_OUTER_W'(KG_T);
 
   logic [AGE_W-1:0] prop_age_q;  // cycle of the run, 0 while idle
+  logic             prop_out_of_reset_q;  // a clock edge has passed since reset
 
   logic             prop_syn;
   logic             prop_bm;
@@ -67,6 +72,14 @@ module puf_kg_bch_dec_prop
   assign prop_wait = (prop_age_q >= AGE_BM_FIRST) && (prop_age_q <= AGE_BM_DONE);
   assign prop_syn_step = prop_age_q - AGE_SYN_FIRST;
   assign prop_chien_step = prop_age_q - AGE_CHIEN_FIRST;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prop_out_of_reset_q <= 1'b0;
+    end else begin
+      prop_out_of_reset_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -110,6 +123,8 @@ module puf_kg_bch_dec_prop
       x_bm_busy : assert (bm_busy_q == prop_bm);
       if (prop_bm) x_bm_update : assert (bm_update_q == prop_bm_cycle[0]);
       if (prop_bm) x_bm_iter : assert (bm_iter_q == prop_bm_cycle[3:1]);
+      // Reset clears every secret register (sections 10.6 and 15).
+      if (!prop_out_of_reset_q) a_reset_clears : assert (dec_secrets_zero);
       x_dec_idle : assert (dec_idle == (prop_age_q == AGE_IDLE));
       x_dec_wait : assert (dec_wait == prop_wait);
       x_dec_chien : assert (dec_chien == prop_chien);
@@ -170,6 +185,10 @@ module puf_kg_bch_dec_prop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       prop_bm |-> bm_iter_q == prop_bm_cycle[3:1])
   else $error("puf_kg_bch_dec_prop: Berlekamp-Massey iteration out of step");
+
+  a_reset_clears :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !prop_out_of_reset_q |-> dec_secrets_zero)
+  else $error("puf_kg_bch_dec_prop: a decoder register not cleared by reset");
 
   x_dec_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_idle == (prop_age_q == AGE_IDLE))

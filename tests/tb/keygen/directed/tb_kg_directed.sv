@@ -30,6 +30,7 @@ module tb_kg_directed
   localparam bit [31:0] CtrlReconstruct = 32'h2;
   localparam bit [31:0] CtrlAbort = 32'h4;
   localparam bit [31:0] CtrlKeyClear = 32'h8;
+  localparam bit [31:0] TimeoutReset = 32'h0010_0000;
   // Error codes (section 11) and phases (section 12.2).
   localparam int ErrNone = 0;
   localparam int ErrHeader = 1;
@@ -342,8 +343,25 @@ module tb_kg_directed
     expect_rd(AdrId, IdValue, "ID");
     expect_rd(AdrParam, {8'd0, 8'd1, 8'(HelperWords), 8'(REP_LEN)}, "PARAM");
     expect_rd(AdrStatus, 32'h0, "STATUS after reset");
+    // Reset values and read-back of the RW registers.
+    expect_rd(AdrIrqStatus, 32'h0, "IRQ_STATUS after reset");
+    expect_rd(AdrIrqEnable, 32'h0, "IRQ_ENABLE after reset");
+    expect_rd(AdrKeyId, 32'h0, "KEY_ID after reset");
+    expect_rd(AdrRespTimeout, TimeoutReset, "RESP_TIMEOUT after reset");
+    expect_rd(AdrRngTimeout, TimeoutReset, "RNG_TIMEOUT after reset");
+    expect_rd(AdrCorrections, 32'h0, "CORRECTIONS after reset");
+    expect_rd(AdrCtrl, 32'h0, "CTRL reads 0");
+    wr(AdrIrqEnable, 32'h2);
+    expect_rd(AdrIrqEnable, 32'h2, "IRQ_ENABLE");
+    wr(AdrRespTimeout, 32'h1234_5678);
+    expect_rd(AdrRespTimeout, 32'h1234_5678, "RESP_TIMEOUT");
+    wr(AdrRngTimeout, 32'h0765_4321);
+    expect_rd(AdrRngTimeout, 32'h0765_4321, "RNG_TIMEOUT");
+    wr(AdrRespTimeout, TimeoutReset);
+    wr(AdrRngTimeout, TimeoutReset);
     wr(AdrIrqEnable, 32'h3);
     wr(AdrKeyId, 32'h00A5_5A01);
+    expect_rd(AdrKeyId, 32'h00A5_5A01, "KEY_ID");
     kg_dpi_set_key_id(model, 32'h00A5_5A01);
   endtask
 
