@@ -1,5 +1,5 @@
 // Bench line decoder: timestamps every edge of the wire, and when the wire
-// has been quiet for three bit periods decodes the frame against the slot
+// has been quiet for 1.6 bit periods decodes the frame against the slot
 // grid of its sender's clock (puf_link specification, section 5): preamble,
 // delimiter, Manchester bit pairs, bytes, CRC residue and exact edge timing.
 `timescale 1ns / 1ps
@@ -14,7 +14,9 @@ module tb_link_dec
 
   localparam int N_SOURCES = 3;
   localparam real TIMING_TOLERANCE_CYCLES = 0.02;
-  localparam int unsigned QUIET_BITS = 3;
+  // A legal frame has no edge-free stretch over 1.5 bit periods, and the
+  // shortest gap between frames is TURNAROUND 2: a frame ends after 1.6.
+  localparam real QUIET_BITS = 1.6;
 
   // Each sender's clock, bit period and output mode, set by the bench; the
   // pull-up's rise delay delays the rising edges of an open-drain sender.
@@ -60,13 +62,13 @@ module tb_link_dec
     last_edge_ns = $realtime;
   end
 
-  // Quiet-wire check, a quarter bit apart: a frame ends three bit periods
-  // after its last edge (a wire left low ends it too, as a cut frame).
+  // Quiet-wire check, an eighth of a bit apart: a frame ends QUIET_BITS bit
+  // periods after its last edge (a wire left low ends it too, as a cut frame).
   always begin
     realtime poll_ns;
-    poll_ns = in_frame ? bit_ns(frame_source) / 4.0 : 10.0;
+    poll_ns = in_frame ? bit_ns(frame_source) / 8.0 : 10.0;
     #(poll_ns);
-    if (in_frame && $realtime - last_edge_ns >= real'(QUIET_BITS) * bit_ns(frame_source)) begin
+    if (in_frame && $realtime - last_edge_ns >= QUIET_BITS * bit_ns(frame_source)) begin
       decode();
       in_frame = line_i === 1'b0 ? 1'b1 : 1'b0;
       if (in_frame) begin
@@ -108,6 +110,13 @@ module tb_link_dec
       longint rounded;
       position = (edge_time_q[i] - frame_start_ns - (edge_level_q[i] ? rise_ns : 0.0)) / period;
       rounded = longint'(position);
+      // A push-pull sender's release at the end of its frame rises through
+      // the pull-up too.
+      if (edge_level_q[i] && rise_ns == 0.0 && pullup_ns > 0.0
+          && (position - real'(rounded) > TIMING_TOLERANCE_CYCLES || real'(rounded) - position > TIMING_TOLERANCE_CYCLES)) begin
+        position = (edge_time_q[i] - frame_start_ns - pullup_ns) / period;
+        rounded = longint'(position);
+      end
       if (position - real'(rounded) > TIMING_TOLERANCE_CYCLES
           || real'(rounded) - position > TIMING_TOLERANCE_CYCLES) begin
         if (frame.timing_ok) begin
