@@ -1903,6 +1903,101 @@ module tb_keygen
     ack_enable = 1'b1;
   endtask
 
+  // STATUS in every cycle of a command (section 10.5): the start write and
+  // back-to-back STATUS reads in one burst, each read showing the cycle of
+  // its acceptance, against the phase sequence that the stream transfer
+  // cycles and the fixed phase lengths give.
+  task automatic test_phases();
+    wb_req_t reqs[$];
+    wb_rsp_t rsps[$];
+    bit [31:0] w[$];
+    bit [23:0] key_id;
+    key_id = 24'(tb_kg_next(seed_state));
+    enroll(key_id, w, "enrollment");
+    save_helper();
+    for (int k = 0; k < 4; k++) begin
+      int cmd = k % 2;
+      int model_err;
+      longint start;
+      longint t_last;
+      longint r_six;
+      int unsigned checked = 0;
+      bit [31:0] rng_words[$];
+      restore_helper();
+      u_rng.flush();
+      u_resp.flush();
+      u_rng.clear_stats();
+      u_resp.clear_stats();
+      if (cmd == 0) repeat (6) rng_words.push_back(tb_kg_word(seed_state));
+      foreach (rng_words[i]) begin
+        u_rng.push(rng_words[i], 1'b1);
+        kg_dpi_push_rng(model, rng_words[i]);
+      end
+      foreach (w[i]) begin
+        bit [31:0] word = cmd ? w[i] : w[i] ^ 32'h0101_0101;
+        u_resp.push(word, 1'b1);
+        kg_dpi_push_resp(model, word);
+      end
+      model_err = kg_dpi_run(model, cmd);
+      reqs.delete();
+      reqs.push_back('{we: 1'b1, adr: AdrCtrl, data: cmd ? CtrlReconstruct : CtrlEnroll,
+                     sel: 4'hF});
+      repeat (RespWords + 120 + HashCheckCycles + HashKeyCycles + 40 * u_rng.stall_permille / 100)
+      reqs.push_back('{we: 1'b0, adr: AdrStatus, data: 32'h0, sel: 4'hF});
+      clear_expected = 1'b1;
+      host_burst(reqs, rsps);
+      clear_expected = 1'b0;
+      wait (irq === 1'b1);
+      wait_cycles(2);
+      start  = rsps[0].accept_cycle;
+      t_last = u_resp.last_transfer_cycle;
+      r_six  = cmd ? -1 : u_rng.transfer_cycles[5];
+      for (int i = 1; i < rsps.size(); i++) begin
+        longint x = rsps[i].accept_cycle;
+        int expected_phase;
+        if (x == start + 1) expected_phase = PhStart;
+        else if (cmd == 1 && x <= start + 3) expected_phase = PhHeader;
+        else if (cmd == 0 && x <= r_six) expected_phase = PhRng;
+        else if (cmd == 0 && x <= r_six + 26) expected_phase = PhEncode;
+        else if (x <= t_last) expected_phase = PhResp;
+        else if (cmd == 1 && x <= t_last + 84) expected_phase = PhDecode;
+        else begin
+          longint h = x - t_last - (cmd ? 84 : 0);  // 1: first HASH_CHECK cycle
+          int check_len = cmd ? 2 : 1;
+          if (h <= HashCheckCycles) expected_phase = PhHashCheck;
+          else if (h <= HashCheckCycles + check_len) expected_phase = PhCheck;
+          else if (h <= HashCheckCycles + check_len + HashKeyCycles) expected_phase = PhHashKey;
+          else expected_phase = 0;
+        end
+        if (rsps[i].err) fail("STATUS read answered ERR");
+        else if (rsps[i].data[11:8] != 4'(expected_phase) || rsps[i].data[0] != (expected_phase != 0) ||
+                 rsps[i].data[2] != 1'(cmd) || (expected_phase != 0 && rsps[i].data[7:4] != 0)) begin
+          fail($sformatf(
+               "%s: STATUS %h in cycle start+%0d (last word at start+%0d), PHASE %0d expected",
+               cmd ? "reconstruction" : "enrollment",
+               rsps[i].data,
+               x - start,
+               t_last - start,
+               expected_phase
+               ));
+        end
+        checked++;
+      end
+      if (rsps[$].data[0] !== 1'b0) fail("the STATUS reads ended before the command");
+      begin
+        bit [31:0] status;
+        rd(AdrStatus, status);
+        if ((status[7:0] & 8'hFD) != (8'(kg_dpi_status(model)) & 8'hFD))
+          fail("STATUS after the command");
+      end
+      if (model_err != 0) fail("the model reports an error");
+      kg_dpi_key_clear(model);
+      wr(AdrIrqStatus, 32'h3);
+      $display("%s: PHASE checked in %0d consecutive cycles",
+               cmd ? "reconstruction" : "enrollment", checked);
+    end
+  endtask
+
   // Key port: held until an acknowledge, cleared by KEY_CLEAR and by a
   // command start; STATUS.KEY_VALID follows it.
   task automatic test_key();
@@ -1970,6 +2065,7 @@ module tb_keygen
       "key_clear": test_key_clear_timing();
       "reset_phases": test_reset_phases();
       "start": test_start();
+      "phases": test_phases();
       "priority": test_priority();
       "framing": test_framing();
       default: fail({"unknown test ", test_name});
