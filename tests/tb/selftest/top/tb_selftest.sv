@@ -126,6 +126,10 @@ module tb_selftest
     return splitmix_next(stim_rng);
   endfunction
 
+  function automatic string verdict(input bit met);
+    return met ? "MET" : "MISSED";
+  endfunction
+
   function automatic int unsigned rand_below(int unsigned bound);
     if (bound == 0) return 0;
     return int'(rand64() % 64'(bound));
@@ -1021,7 +1025,8 @@ module tb_selftest
       end
       expect_read(ST_STATUS, 32'(st_dpi_reg(model_h, int'(ST_STATUS))), "abort in ACQUIRE: STATUS");
       expect_read(ST_EVAL_COUNT, 32'h0, "abort in ACQUIRE: EVAL_COUNT");
-      if (launch_edges.size() != 0) fail("abort in ACQUIRE: a launch");
+      // The one launch on the macro is the controller's.
+      if (launch_edges.size() != 1) fail("abort in ACQUIRE: a self-test launch");
       reg_write_ok(ST_IRQ_STATUS, 32'h3);
     end
     for (int t = 0; t < 5; t++) begin
@@ -1273,10 +1278,9 @@ module tb_selftest
     if (runs_done == 0) fail("no run was checked against the model");
     if (idle_gaps != 0) fail($sformatf("%0d launch periods other than k+3", idle_gaps));
     $display("MEASURE selftest_eval_period_max %0d cycles target <= EVAL_CYCLES+4 = %0d %s",
-             max_period_seen, EVAL_CYCLES + 4,
-             (max_period_seen <= int'(EVAL_CYCLES) + 4) ? "MET" : "MISSED");
-    $display("MEASURE selftest_idle_cycles_between_evals %0d target 0 %s", idle_gaps,
-             idle_gaps == 0 ? "MET" : "MISSED");
+             max_period_seen, EVAL_CYCLES + 4, verdict(max_period_seen <= int'(EVAL_CYCLES) + 4));
+    $display("MEASURE selftest_idle_cycles_between_evals %0d target 0 %s", idle_gaps, verdict(
+             idle_gaps == 0));
     if (max_period_seen > int'(EVAL_CYCLES) + 4) fail("an evaluation took more than EVAL_CYCLES+4");
     $display("%s: %0d runs checked against the model, %0d macro stream checks", test_name,
              runs_done, u_macro.stream_checks);
