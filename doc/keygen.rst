@@ -1370,3 +1370,73 @@ m_190 (bit b = m_b), ``parity`` c_0 .. c_63.
 * ``make -C tests/model/keygen dpi-smoke``: the imports above compiled by
   Verilator against the C definitions, with the REP_LEN 1 example of section
   4.7 through them.
+
+21. Test plan
+=============
+
+``make coverage`` merges the coverage data of every key generator bench run
+(``tests/tb/keygen/``, unit and top level) and measures the RTL of
+``rtl/keygen/puf_keygen.f``: line and branch points (target 90 % each), the
+terms of every expression, ``assign`` statements included (target 90 %), and
+the cover points below, each of which must be hit. Points left out of the
+figures are listed in ``tests/cover/keygen/exclusions.txt``, each with its
+reason; a point that no run reaches stays in the figures and is printed with
+the reason recorded in ``tests/cover/keygen/misses.txt``. Verilator 5.052's
+FSM coverage instruments only a clocked ``case`` without a reset branch, so it
+finds no FSM in this RTL (every flop has an asynchronous reset); the phase
+arcs of section 10.5 are cover points instead.
+
+The cover modules (``tests/cover/keygen/``) are bound to ``puf_kg_fsm``,
+``puf_kg_bch_dec`` and ``puf_kg_keyreg`` and read only their ports of section
+18; phases, commands and error codes are read from ``fsm_csr_status_o`` as
+STATUS shows them, and the stream wait counts are counted in the cover module
+from the stream ports.
+
+====================================  ==========================================  =========
+cover point                           hit when                                    section
+====================================  ==========================================  =========
+c_arc_idle_start                      IDLE to START                               10.1
+c_arc_enroll_<from>_<to> (6)          each step of the enrollment sequence:       10.2, 10.5
+                                      START-RNG-ENCODE-RESP-HASH_CHECK-CHECK-
+                                      HASH_KEY
+c_arc_recon_<from>_<to> (6)           each step of the reconstruction sequence:   10.3, 10.5
+                                      START-HEADER-RESP-DECODE-HASH_CHECK-CHECK-
+                                      HASH_KEY
+c_done_enroll, c_done_recon           DONE in HASH_KEY, each command              10.1
+c_err_<code> (8)                      the error ends a command: HEADER, DECODE,   11
+                                      CHECK, RESP_TIMEOUT (each command),
+                                      RNG_TIMEOUT, FRAMING (each command)
+c_aborted_<cmd>_<phase> (12)          ABORTED ends each phase after START of      10.4
+                                      each command
+c_health_<cmd>_<phase> (12)           HEALTH ends each phase after START of each  10.4
+                                      command
+c_reset_idle, c_reset_<cmd>_<phase>   reset asserted while idle and in each       10.6
+(15)                                  phase of each command, START included
+c_alarm_in_start_cycle                ``alarm_i`` high in the start cycle         10.4
+c_abort_from_start_cycle              an abort request raised in the first cycle  10.4
+                                      after the start cycle
+c_abort_after_end                     an abort request in the cycle after a       10.4
+                                      command ended by itself
+c_abort_with_alarm                    abort and alarm in the same busy cycle      10.4
+c_rng_word_at_limit,                  a word after limit-1 waiting cycles         10.4
+c_resp_word_at_limit                  (RNG_TIMEOUT, RESP_TIMEOUT)
+c_rng_wait_timeout_off,               1,024 waiting cycles with the limit 0       10.4
+c_resp_wait_timeout_off
+c_rng_stall_then_transfer,            a transfer after a waiting cycle            10.4
+c_resp_stall_then_transfer
+c_resp_back_to_back                   response words in consecutive cycles        10.4
+c_resp_last_before_final              ``resp_last_i`` on a word before the        10.4
+                                      command's last
+c_decode_no_error, _below_t, _at_t    a decode with 0, 1 .. t-1 and t outer       7
+                                      corrections
+c_decode_failure                      a decoder failure                           7.4
+c_key_acknowledged                    ``key_ack_i`` while a key is valid          14
+c_key_cleared_while_valid             KEY_CLEAR (or a start) while a key is       14
+                                      valid
+c_key_load_while_valid                a new key loaded while one is valid         14
+====================================  ==========================================  =========
+
+Gate level (``make gate``, outside CI): the synthesized netlist (the layout
+run's or the OpenROAD flow's synth step) runs the top bench's REP_LEN 5 runs
+against the model, and from unknown flop values reset alone makes every flop
+with a reset known; the helper buffer RAM is the only array without reset.

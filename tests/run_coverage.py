@@ -1,15 +1,20 @@
 #!/usr/bin/env python3
-"""Coverage of the RTL over every unit and top-level bench run.
+"""Coverage of each block's RTL over its own benches (make coverage).
 
-Builds every bench variant of run_benches.py with Verilator line and user
-coverage and the cover modules of tests/cover (in build/cov), runs every run of
-every runs.txt, merges the data with verilator_coverage and checks line and
-branch coverage of rtl/*.sv (tests/cover/exclusions.txt applied) and every
-cover point. Arguments: bench name filters; --jobs N; --merge-only (reuse the
-data files of an earlier run).
+For every block of run_benches.BLOCKS whose file list exists: the runs of its
+bench folders, built by run_benches with line, branch, expression and FSM
+coverage and the block's cover modules (tests/cover[/<block>]). The data files
+that make test left are merged when they belong to the current build of the
+current sources and to a finished run; every other variant is built and run
+here. Per block it prints line, branch, expression, FSM state and arc figures
+and the cover points hit, each unhit point with its recorded reason
+(misses.txt; a miss stays in the figures), and checks line and branch against
+90 %, expressions against 90 % and every cover point hit (exclusions.txt
+applied, each with its reason). Results in build/cov/<block>/.
+Arguments: bench name filters; --block NAME (repeatable); --jobs N;
+--merge-only (merge what is there, a missing data file fails).
 """
 import argparse
-import concurrent.futures as cf
 import hashlib
 import os
 import pathlib
@@ -24,54 +29,28 @@ import run_benches as rb  # noqa: E402
 
 ROOT = rb.ROOT
 COV = ROOT / "build" / "cov"
-# run_benches.run() writes logs and reads the model from its build folder;
-# pointing it here keeps the coverage builds apart from those of make test.
-rb.BUILD = COV
-COVER_F = ROOT / "tests" / "cover" / "cover.f"
-EXCLUSIONS = ROOT / "tests" / "cover" / "exclusions.txt"
-COV_FLAGS = ["--coverage-line", "--coverage-user"]
-LINE_TARGET = 90.0
-BRANCH_TARGET = 90.0
-RTL_FILE = re.compile(r"^rtl/[^/]+\.sv$")
-COVER_FILE = re.compile(r"^tests/cover/[^/]+\.sv$")
+# Targets of the requirements: line, branch and expression points per block.
+TARGETS = {"line": 90.0, "branch": 90.0, "expr": 90.0}
+KINDS = ("line", "branch", "expr", "fsm_state", "fsm_arc")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
+ENTRY = re.compile(r'^(\S+?):(\d+)(?::(\d+))? (line|branch|expr|fsm_state|fsm_arc|user) '
+                   r'(.+?) "([^"]+)" (\S.*)$')
 # Inputs of the builds and runs besides the bench folders; a change while the
 # coverage runs would merge points of two versions of a file.
 SOURCE_DIRS = ["rtl", "rtl/checkers", "tests/tb/common", "tests/model", "tests/cover"]
 
 
-def source_digests(folders):
+def source_digests(folders, blocks):
     digests = {}
-    for folder in [ROOT / d for d in SOURCE_DIRS] + list(folders):
+    chosen = [rb.BLOCKS[b] for b in blocks]
+    dirs = [ROOT / d for d in SOURCE_DIRS] + [ROOT / b[1] for b in chosen]
+    dirs += [(ROOT / b[0]).parent for b in chosen]
+    dirs += [(ROOT / b[0]).parent / "checkers" for b in chosen]
+    for folder in sorted(set(dirs)) + list(folders):
         for path in sorted(folder.glob("*")):
             if path.is_file():
                 digests[str(path.relative_to(ROOT))] = hashlib.sha1(path.read_bytes()).hexdigest()
     return digests
-
-
-def build_files(build_f):
-    """Source files named by an argument file, following nested -f."""
-    words = build_f.read_text().split()
-    files = []
-    for i, word in enumerate(words):
-        if word == "-f" and i + 1 < len(words):
-            files += build_files(ROOT / words[i + 1])
-        elif word.endswith(".sv"):
-            files.append(word)
-    return files
-
-
-def build(name, folder, variant):
-    out = COV / name / variant
-    out.mkdir(parents=True, exist_ok=True)
-    build_f = folder / f"build_{variant}.f"
-    # The cover modules import puf_pkg; a bench without it has no unit they bind to.
-    cover = ["-f", str(COVER_F)] if "rtl/puf_pkg.sv" in build_files(build_f) else []
-    cmd = ["verilator", *rb.VERILATOR_FLAGS, *COV_FLAGS, "--Mdir", str(out), "-o", "Vtb",
-           "-f", str(build_f), *cover]
-    with open(out / "build.log", "w") as log:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
-    return rc == 0 and (out / "Vtb").exists()
 
 
 def parse_key(key):
@@ -84,6 +63,14 @@ def parse_key(key):
 
 def make_key(fields):
     return "".join(f"\x01{k}\x02{v}" for k, v in fields.items())
+
+
+def kind_of(fields):
+    page = fields.get("page", "")
+    for kind in KINDS:
+        if page.startswith(f"v_{kind}/"):
+            return kind
+    return fields.get("t", "")
 
 
 def normalize(fields):
@@ -103,7 +90,7 @@ def normalize(fields):
 
 def read_dat(path, errors):
     points = {}
-    for number, line in enumerate(path.read_text().splitlines(), 1):
+    for number, line in enumerate(path.read_text(errors="replace").splitlines(), 1):
         if not line or line.startswith("#"):
             continue
         m = POINT.match(line)
@@ -121,36 +108,44 @@ def write_dat(path, points):
             f.write(f"C '{key}' {count}\n")
 
 
-def read_exclusions(errors):
+def read_entries(path, errors):
     """'<file>:<line>[:<column>] <type> <point> "<source text>" <reason>' lines.
     The source text must stand on that line, so that an entry whose line has
-    moved fails instead of leaving out another point."""
+    moved fails instead of naming another point."""
     entries = []
-    if not EXCLUSIONS.exists():
+    if not path.exists():
         return entries
-    form = re.compile(r'^(\S+?):(\d+)(?::(\d+))? (line|branch) (\S+) "([^"]+)" (\S.*)$')
-    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+    rel = path.relative_to(ROOT)
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
-        m = form.match(line)
+        m = ENTRY.match(line)
         if not m:
-            errors.append(f"exclusions.txt:{number}: needs file:line type point \"text\" reason")
+            errors.append(f"{rel}:{number}: needs file:line type point \"text\" reason")
             continue
         source = ROOT / m.group(1)
         lines = source.read_text().splitlines() if source.exists() else []
         row = int(m.group(2))
         if row > len(lines) or m.group(6) not in lines[row - 1]:
-            errors.append(f"exclusions.txt:{number}: {m.group(1)}:{row} does not read"
-                          f" {m.group(6)!r}")
+            errors.append(f"{rel}:{number}: {m.group(1)}:{row} does not read {m.group(6)!r}")
             continue
-        entries.append((number, m.group(1), m.group(2), m.group(3), m.group(4), m.group(5)))
+        entries.append({"where": f"{rel}:{number}", "file": m.group(1), "line": m.group(2),
+                        "column": m.group(3), "kind": m.group(4), "point": m.group(5),
+                        "reason": m.group(7)})
     return entries
 
 
-def excluded(fields, entry):
-    _, path, line, column, kind, point = entry
-    return (fields["f"] == path and fields["l"] == line and fields["t"] == kind and
-            fields["o"] == point and (column is None or fields["n"] == column))
+def matches(fields, entry):
+    point = fields.get("o", "") if entry["kind"] != "user" else fields.get("h", "")
+    return (fields.get("f") == entry["file"] and fields.get("l") == entry["line"]
+            and kind_of(fields) == entry["kind"]
+            and (point == entry["point"] or point.endswith("." + entry["point"]))
+            and (entry["column"] is None or fields.get("n") == entry["column"]))
+
+
+def block_rtl(rtl_f):
+    """The block's RTL files (its file list, nested lists followed)."""
+    return set(rb.build_files(ROOT / rtl_f))
 
 
 def summary(dat):
@@ -162,158 +157,181 @@ def summary(dat):
     return figures
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("filters", nargs="*")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--merge-only", action="store_true")
-    args = parser.parse_args()
-    started = time.monotonic()
-    known = {}
-    known_file = ROOT / "tests" / "known_issues.txt"
-    if known_file.exists():
-        for line in known_file.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
-                key, _, reason = line.partition(" ")
-                known[key] = reason.strip()
-    jobs = []
-    for name, folder in rb.benches(args.filters):
-        # The controller's benches only: the other blocks' benches test other RTL.
-        if folder.parent != ROOT / "tests/tb/unit" and folder != ROOT / "tests/tb/top":
-            continue
-        for line in (folder / "runs.txt").read_text().splitlines():
-            fields = line.split()
-            if fields and not fields[0].startswith("#"):
-                jobs.append((name, folder, fields[0], fields[1], fields[2:]))
-    folders = sorted({job[1] for job in jobs})
-    digests = source_digests(folders)
-    checks = []  # (ok, text)
-    if not jobs:
-        checks.append((False, "no bench matched"))
-    variants = sorted({(n, f, v) for n, f, v, _, _ in jobs}, key=lambda x: (x[0], x[2]))
+def job_block(job):
+    rel = str(job[1].relative_to(ROOT))
+    for block, (_, _, dirs) in rb.BLOCKS.items():
+        if any(rel == d or rel.startswith(d + "/") for d in dirs):
+            return block
+    return None
 
-    def dat_of(job):
-        return COV / job[0] / job[2] / f"{job[3]}.dat"
 
-    def run_job(job):
-        name, _, variant, run_name, plusargs = job
-        dat_of(job).unlink(missing_ok=True)
-        ok, log, measures = rb.run(name, variant, run_name,
-                                   [*plusargs, f"+verilator+coverage+file+{dat_of(job)}"])
-        # The run must have used the coverage build, not that of make test.
-        return ok and log.parent == dat_of(job).parent, log, measures
-
-    passed_runs = set()
-    if not args.merge_only:
-        with cf.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-            built = dict(zip([(n, v) for n, _, v in variants],
-                             pool.map(lambda x: build(*x), variants)))
-            for (name, _, variant), ok in zip(variants, [built[(n, v)] for n, _, v in variants]):
-                checks.append((ok, f"build {name}/{variant}"
-                               + ("" if ok else f" log build/cov/{name}/{variant}/build.log")))
-            results = list(pool.map(
-                lambda j: run_job(j) if built[(j[0], j[2])] else (False, None, []), jobs))
-        for job, (ok, log, _) in zip(jobs, results):
-            key = f"{job[0]}/{job[3]}"
-            if not ok and key in known:
-                print(f"KNOWN {key} ({known[key]})")
-                continue
-            checks.append((ok, f"run {key}" + ("" if ok or log is None
-                                                   else f" log {log.relative_to(ROOT)}")))
-            if ok:
-                passed_runs.add(key)
-
-    # Merge: every run's data, one key per source point, summed by verilator_coverage.
+def report_block(block, jobs, known, passed_runs, checks):
+    rtl_f, cover_dir, _ = rb.BLOCKS[block]
+    out = COV / block
+    shutil.rmtree(out, ignore_errors=True)
+    out.mkdir(parents=True)
     errors = []
-    norm_dir = COV / "norm"
-    norm_dir.mkdir(parents=True, exist_ok=True)
-    for old in norm_dir.glob("*.dat"):
-        old.unlink()
-    norm_files = []
+    merged = {}
+    used_runs = 0
     for job in jobs:
-        dat = dat_of(job)
-        if not dat.exists():
-            # A failed run has failed its own check already.
-            if args.merge_only or f"{job[0]}/{job[3]}" in passed_runs:
-                errors.append(f"{job[0]}/{job[3]}: no coverage data file")
+        key = f"{job[0]}/{job[3]}"
+        dat = rb.dat_path(job[0], job[2], job[3])
+        if key not in passed_runs and key not in known:
             continue
-        points = {}
-        for key, count in read_dat(dat, errors).items():
-            norm = make_key(normalize(parse_key(key)))
-            points[norm] = points.get(norm, 0) + count
-        norm_files.append(norm_dir / f"{job[0]}__{job[3]}.dat")
-        write_dat(norm_files[-1], points)
-    merged = COV / "merged.dat"
-    merged.unlink(missing_ok=True)
-    if norm_files:
-        subprocess.run(["verilator_coverage", "--write", str(merged), *map(str, norm_files)],
-                       cwd=ROOT, check=False)
-    all_points = read_dat(merged, errors) if merged.exists() else {}
-    if not merged.exists():
-        errors.append("verilator_coverage wrote no merged data")
-
-    # RTL line and branch points, exclusions removed.
-    entries = read_exclusions(errors)
+        if not dat.exists():
+            # A run that fails as listed may stop before writing its data.
+            if key in passed_runs:
+                errors.append(f"{key}: no coverage data file")
+            continue
+        used_runs += 1
+        for point, count in read_dat(dat, errors).items():
+            norm = make_key(normalize(parse_key(point)))
+            merged[norm] = merged.get(norm, 0) + count
+    write_dat(out / "merged.dat", merged)
+    rtl_files = block_rtl(rtl_f)
+    cover_path = ROOT / cover_dir
+    exclusions = read_entries(cover_path / "exclusions.txt", errors)
+    misses = read_entries(cover_path / "misses.txt", errors)
     used = set()
     rtl = {}
-    for key, count in all_points.items():
+    for key, count in merged.items():
         fields = parse_key(key)
-        if fields.get("t") not in ("line", "branch") or not RTL_FILE.match(fields.get("f", "")):
+        if kind_of(fields) not in KINDS or fields.get("f") not in rtl_files:
             continue
-        hits = [e for e in entries if excluded(fields, e)]
-        used.update(e[0] for e in hits)
+        hits = [e for e in exclusions if matches(fields, e)]
+        used.update(e["where"] for e in hits)
         if not hits:
             rtl[key] = count
-    for entry in entries:
-        if entry[0] not in used:
-            errors.append(f"exclusions.txt:{entry[0]}: matches no coverage point")
-    rtl_dat = COV / "rtl.dat"
+    for entry in exclusions:
+        if entry["where"] not in used:
+            errors.append(f"{entry['where']}: matches no coverage point")
+    rtl_dat = out / "rtl.dat"
     write_dat(rtl_dat, rtl)
-    shutil.rmtree(COV / "annotate", ignore_errors=True)
-    subprocess.run(["verilator_coverage", "--annotate", str(COV / "annotate"), "--annotate-points",
-                    str(rtl_dat)], cwd=ROOT, capture_output=True, check=False)
-    figures = summary(rtl_dat)
-    unhit = {}
-    for key, count in rtl.items():
+    subprocess.run(["verilator_coverage", "--annotate", str(out / "annotate"),
+                    "--annotate-points", str(rtl_dat)], cwd=ROOT, capture_output=True,
+                   check=False)
+    tool = summary(rtl_dat)
+    print(f"== {block}: {used_runs} runs merged, {len(exclusions)} exclusions")
+    figures = {}
+    for kind in KINDS:
+        points = [(k, c) for k, c in rtl.items() if kind_of(parse_key(k)) == kind]
+        hit = sum(1 for _, c in points if c > 0)
+        figures[kind] = (hit, len(points))
+        if kind in tool and tool[kind][1:] != (hit, len(points)):
+            errors.append(f"{block} {kind}: verilator_coverage counts {tool[kind][1]}/"
+                          f"{tool[kind][2]}, the data {hit}/{len(points)}")
+        pct = 100.0 * hit / len(points) if points else 0.0
+        target = TARGETS.get(kind)
+        text = f"{block} {kind} coverage: {pct:.1f} % ({hit}/{len(points)} points)"
+        if target is not None:
+            text += f", target {target:.0f} %"
+        elif not points:
+            text += ", Verilator found no FSM in this block's RTL"
+        print(text)
+        if target is not None:
+            checks.append((bool(points) and pct >= target,
+                           f"{block} {kind} coverage {pct:.1f} % >= {target:.0f} %"))
+    # Every miss, with its recorded reason.
+    noted = set()
+    for key, count in sorted(rtl.items(), key=lambda kv: (parse_key(kv[0]).get("f", ""),
+                                                          int(parse_key(kv[0]).get("l", 0)))):
+        if count:
+            continue
         fields = parse_key(key)
-        if count == 0:
-            unhit.setdefault(fields["f"], []).append(
-                (int(fields["l"]), f"{fields['l']} {fields['t']} {fields['o']}"))
-    for kind, target in (("line", LINE_TARGET), ("branch", BRANCH_TARGET)):
-        pct, hit, total = figures.get(kind, (0.0, 0, 0))
-        own_hit = sum(1 for k, c in rtl.items() if parse_key(k)["t"] == kind and c > 0)
-        own_total = sum(1 for k in rtl if parse_key(k)["t"] == kind)
-        if (hit, total) != (own_hit, own_total):
-            errors.append(f"{kind}: summary {hit}/{total}, data {own_hit}/{own_total}")
-        print(f"RTL {kind} coverage: {pct:.1f} % ({hit}/{total} points, {len(entries)} exclusions"
-              f" in all), target {target:.0f} %")
-        checks.append((total > 0 and pct >= target,
-                       f"{kind} coverage {pct:.1f} % >= {target:.0f} %"))
-    for path in sorted(unhit):
-        print(f"  unhit in {path}: " + ", ".join(t for _, t in sorted(unhit[path])))
-
-    # Cover points of tests/cover: every bin and cover property hit at least once.
+        reasons = [e for e in misses if matches(fields, e)]
+        noted.update(e["where"] for e in reasons)
+        reason = reasons[0]["reason"] if reasons else "no reason recorded"
+        print(f"  miss {fields['f']}:{fields['l']}:{fields.get('n', '')} {kind_of(fields)} "
+              f"{fields.get('o', '')!s} -- {reason}")
+    for entry in misses:
+        if entry["where"] not in noted:
+            errors.append(f"{entry['where']}: names no missed point")
+    # Cover points of the block's cover modules: every bin and cover property.
     cover = []
-    for key, count in all_points.items():
+    for key, count in merged.items():
         fields = parse_key(key)
-        if fields.get("t") in ("user", "covergroup") and COVER_FILE.match(fields.get("f", "")):
+        path = pathlib.Path(fields.get("f", ""))
+        if (fields.get("t") in ("user", "covergroup") and path.suffix == ".sv"
+                and str(path.parent) == cover_dir):
             cover.append((fields["h"], count))
     missed = sorted(name for name, count in cover if count == 0)
-    print(f"cover points: {len(cover) - len(missed)}/{len(cover)} hit")
+    print(f"{block} cover points: {len(cover) - len(missed)}/{len(cover)} hit")
     for name in missed:
         print(f"  unhit cover point {name}")
     checks.append((bool(cover) and not missed,
-                   f"cover points {len(cover) - len(missed)}/{len(cover)} hit"))
-    if not args.merge_only:
-        now = source_digests(folders)
-        changed = sorted(p for p in set(digests) | set(now) if digests.get(p) != now.get(p))
-        if changed:
-            errors.append("sources changed while the coverage ran: " + ", ".join(changed[:8]))
+                   f"{block} cover points {len(cover) - len(missed)}/{len(cover)} hit"))
     for error in errors:
         checks.append((False, error))
+    return figures
 
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("filters", nargs="*")
+    parser.add_argument("--block", action="append", choices=sorted(rb.BLOCKS))
+    parser.add_argument("--jobs", type=int, default=0)
+    parser.add_argument("--merge-only", action="store_true")
+    args = parser.parse_args()
+    started = time.monotonic()
+    known = rb.read_known()
+    blocks = [b for b in (args.block or rb.BLOCKS) if (ROOT / rb.BLOCKS[b][0]).exists()]
+    jobs = [j for j in rb.read_jobs(args.filters) if job_block(j) in blocks]
+    checks = []  # (ok, text)
+    if not jobs:
+        checks.append((False, "no bench matched"))
+    folders = sorted({job[1] for job in jobs})
+    digests = source_digests(folders, blocks)
+
+    current = {}
+
+    def reusable(job):
+        """The run's recorded verdict and data belong to the current sources."""
+        variant = (job[0], job[2])
+        if variant not in current:
+            current[variant] = rb.current_stamp(job[0], job[1], job[2], coverage=True)
+        if rb.build_stamp(*variant) != current[variant]:
+            return False
+        verdict = rb.run_result(job[0], job[2], job[3], job[4])
+        return verdict is not None and (not verdict or rb.dat_path(*variant, job[3]).exists())
+
+    reused = sum(1 for job in jobs if reusable(job))
+    print(f"{len(jobs)} runs of {len(blocks)} blocks, {reused} with data of the current build")
+    if not args.merge_only and reused < len(jobs):
+        _, built = rb.execute(jobs, n_workers=args.jobs or None, coverage=True, skip=reusable)
+        for (name, variant), ok in sorted(built.items()):
+            checks.append((ok, f"build {name}/{variant}"
+                           + ("" if ok else f" log build/sim/{name}/{variant}/build.log")))
+    passed_runs = set()
+    for job in jobs:
+        key = f"{job[0]}/{job[3]}"
+        verdict = rb.run_result(job[0], job[2], job[3], job[4])
+        log = rb.out_dir(job[0], job[2]) / f"{job[3]}.log"
+        if verdict:
+            passed_runs.add(key)
+        elif key in known:
+            print(f"KNOWN {key} ({known[key]})")
+            continue
+        checks.append((bool(verdict), f"run {key}" + (
+            "" if verdict else (" no result of the current build" if verdict is None
+                                else f" log {log.relative_to(ROOT)}"))))
+
+    table = {}
+    for block in blocks:
+        table[block] = report_block(block, [j for j in jobs if job_block(j) == block], known,
+                                    passed_runs, checks)
+    print("block: line, branch, expression, FSM states, FSM arcs (hit/points)")
+    for block, figures in table.items():
+        print(f"  {block}: " + ", ".join(f"{figures[k][0]}/{figures[k][1]}" for k in KINDS))
+    if not args.merge_only:
+        now = source_digests(folders, blocks)
+        changed = sorted(p for p in set(digests) | set(now) if digests.get(p) != now.get(p))
+        if changed:
+            checks.append((False, "sources changed while the coverage ran: "
+                           + ", ".join(changed[:8])))
     for ok, text in checks:
-        print(f"{'PASS' if ok else 'FAIL'} {text}")
+        if not ok or not text.startswith("run "):
+            print(f"{'PASS' if ok else 'FAIL'} {text}")
+    print(f"runs passed: {sum(1 for ok, t in checks if ok and t.startswith('run '))}")
     failed = sum(1 for ok, _ in checks if not ok)
     print(f"run time {time.monotonic() - started:.0f} s")
     print(f"{len(checks) - failed} passed, {failed} failed")

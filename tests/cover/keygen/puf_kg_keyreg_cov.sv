@@ -1,0 +1,20 @@
+// Cover points bound into the key register (key generator specification
+// section 14): a key released and acknowledged, cleared by KEY_CLEAR while
+// valid, and a load while a key is still valid.
+module puf_kg_keyreg_cov (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic fsm_key_load_i,
+    input logic csr_key_clear_i,
+    input logic key_ack_i,
+    input logic key_valid_o
+);
+
+  c_key_acknowledged :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o && key_ack_i);
+  c_key_cleared_while_valid :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o && csr_key_clear_i);
+  c_key_load_while_valid :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o && fsm_key_load_i);
+
+endmodule
