@@ -660,3 +660,65 @@ c+k" means the output is visible k cycles later (set at the k-th edge).
 * Random streams on fixed seeds with random idle cycles and back-pressure
   (``resp_ready_i`` low), words every cycle for the throughput, enables and
   CLEAR changing while words pass, every ERR case, reset in operation.
+
+17. Test plan
+=============
+
+``make coverage`` merges the coverage data of every health bench run
+(``tests/tb/health/``) and measures the RTL of ``rtl/health/puf_health.f``:
+line and branch points (target 90 % each), the terms of every expression,
+``assign`` statements included (target 90 %), and the cover points below,
+each of which must be hit. Points left out of the figures are listed in
+``tests/cover/health/exclusions.txt``, each with its reason; a point that no
+run reaches stays in the figures and is printed with the reason recorded in
+``tests/cover/health/misses.txt``. Verilator's FSM coverage finds no state
+machine here (the block has none: its tests are counters and windows).
+
+The cover points are bound to ``puf_health`` (``tests/cover/health/``) and
+read the unit wires of section 14; the ERR class of a request is decided in
+the cover module from the request and CTRL.EN by the rules of section 9.3,
+independently of the host interface.
+
+=================================  =============================================  =========
+cover point                        hit when                                       section
+=================================  =============================================  =========
+c_fail_<test> (4)                  the test's fail pulse (rep, prop, stuck,       5, 6
+                                   screen)
+c_window_<test> (4)                the test's window pulse                        6
+c_rep_fail_cutoff_min              a repetition fail at C = 2                     5.1
+c_rep_fail_cutoff_reset            a repetition fail at the reset value C = 21    5.1
+c_rep_fail_cutoff_over_word        a repetition fail at C > 32 (a run across      5.1
+                                   words)
+c_prop_window_w512, _w65536        a proportion window at LOG2_W 9 and 16         5.2
+c_prop_count_at_low, _at_high      a window count equal to PROP_LOW, PROP_HIGH    5.2
+c_prop_count_below_low,            a count one below PROP_LOW, one above          5.2
+_above_high                        PROP_HIGH
+c_scr_window_scope_stage1,         a screen window at SCOPE 1, 2 and 3            5.4
+_stage2, _both
+c_scr_window_n16, _n65536          a screen window at LOG2_N 4 and 16             5.4
+c_scr_count_at_low, _at_high,      the screen count at, one below and one above   5.4
+_below_low, _above_high            its limits
+c_stuck_fail_k_min, _k_reset       a stuck fail at K = 2 and at K = 3             5.3
+c_stuck_one_word_group             a counted word with both first and last        5.3
+c_resp_stall_then_transfer         a transfer after a cycle with valid and not    4
+                                   ready
+c_resp_back_to_back                transfers in two consecutive cycles            4, 12
+c_evt_stage1, c_evt_stage2         an event with ``evt_stage2_i`` 0 and 1         4
+c_err_unmapped, _partial_write,    an ERR for each case of section 9.3            9.3
+_read_only, _config_enabled,
+_illegal_value
+c_enable_change_in_transfer        CTRL.EN changes at a transfer edge             4
+c_clear_in_transfer                CLEAR at a transfer edge                       7
+c_alarm_clear_of_set_cause         an ALARM write clears a set cause              6
+c_fail_with_clear                  a fail pulse in the cycle of a clear of its    6
+                                   cause
+c_irq_rise, c_irq_fall             ``irq_o`` rises; falls                         10
+c_healthy_rise                     ``healthy_o`` rises                            6
+c_healthy_fall_at_alarm            ``healthy_o`` falls as ``alarm_o`` rises       6
+c_reset_in_operation               reset asserted with a test enabled             11
+=================================  =============================================  =========
+
+Gate level (``make gate``, outside CI): the synthesized netlist from the
+OpenROAD flow's synth step passes every run of the top bench against the
+model, and from unknown flop values reset alone makes every flop known (the
+block has no RAM, so every flop has an asynchronous reset).

@@ -243,9 +243,6 @@ def report_block(block, jobs, known, passed_runs, checks):
         reason = reasons[0]["reason"] if reasons else "no reason recorded"
         print(f"  miss {fields['f']}:{fields['l']}:{fields.get('n', '')} {kind_of(fields)} "
               f"{fields.get('o', '')!s} -- {reason}")
-    for entry in misses:
-        if entry["where"] not in noted:
-            errors.append(f"{entry['where']}: names no missed point")
     # Cover points of the block's cover modules: every bin and cover property.
     cover = []
     for key, count in merged.items():
@@ -253,13 +250,21 @@ def report_block(block, jobs, known, passed_runs, checks):
         path = pathlib.Path(fields.get("f", ""))
         if (fields.get("t") in ("user", "covergroup") and path.suffix == ".sv"
                 and str(path.parent) == cover_dir):
-            cover.append((fields["h"], count))
-    missed = sorted(name for name, count in cover if count == 0)
+            cover.append((fields["h"], count, fields))
+    missed = sorted((name, fields) for name, count, fields in cover if count == 0)
     print(f"{block} cover points: {len(cover) - len(missed)}/{len(cover)} hit")
-    for name in missed:
-        print(f"  unhit cover point {name}")
+    for name, fields in missed:
+        reasons = [e for e in misses if e["kind"] == "user" and matches(fields, e)]
+        noted.update(e["where"] for e in reasons)
+        reason = reasons[0]["reason"] if reasons else "no reason recorded"
+        print(f"  unhit cover point {name} -- {reason}")
+    if not (cover_path / "cover.f").exists():
+        errors.append(f"{block}: no cover modules ({cover_dir}/cover.f), no test plan points")
     checks.append((bool(cover) and not missed,
                    f"{block} cover points {len(cover) - len(missed)}/{len(cover)} hit"))
+    for entry in misses:
+        if entry["where"] not in noted:
+            errors.append(f"{entry['where']}: names no missed point")
     for error in errors:
         checks.append((False, error))
     return figures
