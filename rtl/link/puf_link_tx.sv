@@ -77,8 +77,8 @@ module puf_link_tx
   logic                       tx_done_d;
   logic                       tx_coll_q;
   logic                       tx_coll_d;
-  logic     [ LINK_CYC_W-1:0] tx_h1_last_q;
-  logic     [ LINK_CYC_W-1:0] tx_h2_last_q;
+  logic     [ LINK_CYC_W-1:0] tx_h1_last;
+  logic     [ LINK_CYC_W-1:0] tx_h2_last;
   logic     [ LINK_CYC_W-1:0] tx_h1;
   logic                       tx_slot_end;
   logic                       tx_stop;
@@ -87,17 +87,11 @@ module puf_link_tx
 
   // Slot lengths: the first half-bit H1 = floor(BIT_CYCLES/2), the second
   // H2 = BIT_CYCLES - H1; the timer counts down to 0 in the slot's last cycle.
+  // Taken straight from the setting, so a frame started in the cycle after a
+  // change already uses the new rate.
   assign tx_h1 = {1'b0, csr_tx_bit_cycles_i[LINK_CYC_W-1:1]};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tx_h1_last_q <= '0;
-      tx_h2_last_q <= '0;
-    end else begin
-      tx_h1_last_q <= tx_h1 - CYC_ONE;
-      tx_h2_last_q <= csr_tx_bit_cycles_i - tx_h1 - CYC_ONE;
-    end
-  end
+  assign tx_h1_last = tx_h1 - CYC_ONE;
+  assign tx_h2_last = csr_tx_bit_cycles_i - tx_h1 - CYC_ONE;
 
   // Level of the slot described by a sequencer state: preamble L H, the
   // delimiter H H L L L H, data bit b as (not b, b).
@@ -143,7 +137,7 @@ module puf_link_tx
       tx_run_d      = 1'b1;
       tx_part_d     = PART_PRE;
       tx_half_d     = 1'b0;
-      tx_cyc_d      = tx_h1_last_q;
+      tx_cyc_d      = tx_h1_last;
       tx_pre_cnt_d  = '0;
       tx_del_d      = '0;
       tx_bit_d      = BIT_MSB;
@@ -159,7 +153,7 @@ module puf_link_tx
       tx_coll_d = 1'b1;
     end else if (tx_slot_end) begin
       tx_half_d = !tx_half_q;
-      tx_cyc_d  = tx_half_q ? tx_h1_last_q : tx_h2_last_q;
+      tx_cyc_d  = tx_half_q ? tx_h1_last : tx_h2_last;
       unique case (tx_part_q)
         PART_PRE: begin
           if (tx_half_q) begin
