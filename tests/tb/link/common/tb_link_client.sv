@@ -60,7 +60,7 @@ module tb_link_client
 
   function automatic longint unsigned next_random();
     longint unsigned mixed;
-    rng = rng + 64'h9E37_79B9_7F4A_7C15;
+    rng   = rng + 64'h9E37_79B9_7F4A_7C15;
     mixed = rng;
     mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
     mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
@@ -77,8 +77,8 @@ module tb_link_client
 
   initial begin
     cli_tx_valid_o = 1'b0;
-    cli_tx_data_o = '0;
-    cli_tx_last_o = 1'b0;
+    cli_tx_data_o  = '0;
+    cli_tx_last_o  = 1'b0;
     cli_rx_ready_o = 1'b0;
   end
 
@@ -99,11 +99,12 @@ module tb_link_client
     end else begin
       // TX side.
       tx_taken = cli_tx_valid_o && cli_tx_ready_i === 1'b1;
-      if ($isunknown(cli_tx_ready_i) || $isunknown(cli_tx_done_i)) error("TX ready or done unknown");
+      if ($isunknown(cli_tx_ready_i) || $isunknown(cli_tx_done_i))
+        error("TX ready or done unknown");
       if (cli_tx_done_i === 1'b1) begin
         if ($isunknown(cli_tx_status_i)) error("TX status unknown with the strobe");
-        if (!tx_in_flight) error($sformatf("TX status strobe (%0d) with no message ended",
-                                           cli_tx_status_i));
+        if (!tx_in_flight)
+          error($sformatf("TX status strobe (%0d) with no message ended", cli_tx_status_i));
         tx_in_flight = 1'b0;
         tx_done_count++;
         tx_status_last = cli_tx_status_i;

@@ -26,7 +26,7 @@ module tb_link_enc
 
   function automatic longint unsigned next_random();
     longint unsigned mixed;
-    rng = rng + 64'h9E37_79B9_7F4A_7C15;
+    rng   = rng + 64'h9E37_79B9_7F4A_7C15;
     mixed = rng;
     mixed = (mixed ^ (mixed >> 30)) * 64'hBF58_476D_1CE4_E5B9;
     mixed = (mixed ^ (mixed >> 27)) * 64'h94D0_49BB_1331_11EB;
@@ -77,7 +77,8 @@ module tb_link_enc
   endtask
 
   // A whole frame: header, payload, CRC of tb_link_pkg::build_frame.
-  task automatic send_frame(input bytes_t frame, input int unsigned preamble_bits, input int cut = -1);
+  task automatic send_frame(input bytes_t frame, input int unsigned preamble_bits,
+                            input int cut = -1);
     play(frame_slots(frame, preamble_bits), cut);
   endtask
 

@@ -45,10 +45,10 @@ module tb_link_line
   endfunction
 
   always_comb begin
-    pull_low = drives_low(a_tx_i, a_oe_i) || drives_low(b_tx_i, b_oe_i)
-        || drives_low(bench_tx_i, bench_oe_i);
-    push_high = drives_high(a_tx_i, a_oe_i) || drives_high(b_tx_i, b_oe_i)
-        || drives_high(bench_tx_i, bench_oe_i);
+    pull_low = drives_low(a_tx_i, a_oe_i) || drives_low(b_tx_i, b_oe_i) ||
+        drives_low(bench_tx_i, bench_oe_i);
+    push_high = drives_high(a_tx_i, a_oe_i) || drives_high(b_tx_i, b_oe_i) ||
+        drives_high(bench_tx_i, bench_oe_i);
   end
 
   // A driven level is immediate; a release waits for the pull-up, and a new

@@ -53,7 +53,9 @@ package tb_link_pkg;
       $display("TEST FAILED CRC vector file %s not found", path);
       return -1;
     end
-    while ($fgets(line, file) > 0) begin
+    while ($fgets(
+        line, file
+    ) > 0) begin
       int unsigned expected;
       int unsigned length;
       int position;
@@ -167,10 +169,21 @@ package tb_link_pkg;
   } wire_frame_t;
 
   function automatic string frame_to_string(input wire_frame_t frame);
-    return $sformatf("src %0d at %0.1f ns: pre %0d delim %0b code %0b timing %0b crc %0b complete %0b bytes %s%s",
-                     frame.source, frame.start_ns, frame.preamble_bits, frame.delimiter_ok,
-                     frame.code_ok, frame.timing_ok, frame.crc_ok, frame.complete,
-                     bytes_to_string(frame.bytes), frame.problem == "" ? "" : {" (", frame.problem, ")"});
+    return $sformatf(
+        "src %0d at %0.1f ns: pre %0d delim %0b code %0b timing %0b crc %0b complete %0b bytes %s%s",
+        frame.source,
+        frame.start_ns,
+        frame.preamble_bits,
+        frame.delimiter_ok,
+        frame.code_ok,
+        frame.timing_ok,
+        frame.crc_ok,
+        frame.complete,
+        bytes_to_string(
+            frame.bytes
+        ),
+        frame.problem == "" ? "" : {" (", frame.problem, ")"}
+    );
   endfunction
 
   // Register offsets, reset values and fields (puf_link specification,
@@ -295,7 +308,7 @@ package tb_link_pkg;
     function void status(input int unsigned code);
       foreach (sent[i]) begin
         if (!sent[i].done) begin
-          sent[i].done = 1'b1;
+          sent[i].done   = 1'b1;
           sent[i].status = code;
           if (code == 0) ok_count++;
           else failed_count++;
@@ -328,8 +341,8 @@ package tb_link_pkg;
           return;
         end
         if (sent[i].data == data) begin
-          error($sformatf("message %0d delivered again or out of order (%0d bytes)", i,
-                          data.size()));
+          error($sformatf("message %0d delivered again or out of order (%0d bytes)", i, data.size()
+                ));
           return;
         end
       end
@@ -341,7 +354,7 @@ package tb_link_pkg;
     function void reset_sender();
       foreach (sent[i]) begin
         if (!sent[i].done) begin
-          sent[i].done = 1'b1;
+          sent[i].done   = 1'b1;
           sent[i].status = 15;
           failed_count++;
           status_counts[15]++;
@@ -372,8 +385,7 @@ package tb_link_pkg;
         if (all_done && !sent[i].done) error($sformatf("message %0d got no status", i));
         if (sent[i].exempt) continue;
         if (sent[i].done && sent[i].status == 0 && sent[i].delivered != 1) begin
-          error($sformatf("message %0d reported sent, delivered %0d times", i,
-                          sent[i].delivered));
+          error($sformatf("message %0d reported sent, delivered %0d times", i, sent[i].delivered));
         end
         if (sent[i].delivered > 1) begin
           error($sformatf("message %0d delivered %0d times", i, sent[i].delivered));

@@ -12,37 +12,37 @@ module tb_link_single
     parameter int ROLE = 0
 );
 
-  logic          clk = 1'b0;
-  logic          rst_ni = 1'b0;
-  longint        cycle_q = 0;
-  realtime       clk_half_ns = 1.25;
+  logic           clk = 1'b0;
+  logic           rst_ni = 1'b0;
+  longint         cycle_q = 0;
+  realtime        clk_half_ns = 1.25;
 
-  logic          wb_cyc;
-  logic          wb_stb;
-  logic          wb_we;
-  logic   [11:0] wb_adr;
-  logic   [31:0] wb_dat_m2s;
-  logic   [ 3:0] wb_sel;
-  logic   [31:0] wb_dat_s2m;
-  logic          wb_ack;
-  logic          wb_err;
-  logic          wb_stall;
-  logic          irq;
-  logic          link_tx;
-  logic          link_oe;
-  logic          line;
-  logic          enc_tx;
-  logic          enc_oe;
-  logic          cli_tx_valid;
-  logic          cli_tx_ready;
-  logic   [ 7:0] cli_tx_data;
-  logic          cli_tx_last;
-  logic          cli_tx_done;
-  logic   [ 3:0] cli_tx_status;
-  logic          cli_rx_valid;
-  logic          cli_rx_ready;
-  logic   [ 7:0] cli_rx_data;
-  logic          cli_rx_last;
+  logic           wb_cyc;
+  logic           wb_stb;
+  logic           wb_we;
+  logic    [11:0] wb_adr;
+  logic    [31:0] wb_dat_m2s;
+  logic    [ 3:0] wb_sel;
+  logic    [31:0] wb_dat_s2m;
+  logic           wb_ack;
+  logic           wb_err;
+  logic           wb_stall;
+  logic           irq;
+  logic           link_tx;
+  logic           link_oe;
+  logic           line;
+  logic           enc_tx;
+  logic           enc_oe;
+  logic           cli_tx_valid;
+  logic           cli_tx_ready;
+  logic    [ 7:0] cli_tx_data;
+  logic           cli_tx_last;
+  logic           cli_tx_done;
+  logic    [ 3:0] cli_tx_status;
+  logic           cli_rx_valid;
+  logic           cli_rx_ready;
+  logic    [ 7:0] cli_rx_data;
+  logic           cli_rx_last;
 
   puf_link #(
       .MAX_PAYLOAD(MAX_PAYLOAD),
@@ -196,7 +196,8 @@ module tb_link_single
   always @(posedge clk) begin
     if (release_countdown > 0) begin
       release_countdown--;
-      if (release_countdown == 0 && link_oe !== 1'b0) fail("line not released within two cycles of EN written 0");
+      if (release_countdown == 0 && link_oe !== 1'b0)
+        fail("line not released within two cycles of EN written 0");
     end
     if (rst_ni && wb_cyc && wb_stb && wb_we && wb_adr[11:2] == REG_CTRL[11:2] && !wb_dat_m2s[0]) begin
       en_off_ns = $realtime;
@@ -255,7 +256,7 @@ module tb_link_single
   event enc_end;
   always begin
     @(enc_start);
-    u_enc.period_ns = enc_period_ns;
+    u_enc.period_ns  = enc_period_ns;
     u_enc.bit_cycles = enc_bit_cycles;
     u_enc.open_drain = enc_open_drain;
     u_enc.stretch.delete();
@@ -334,10 +335,10 @@ module tb_link_single
       void'(disturb_width_q.pop_front());
     end
     line_last_edge_ns = u_line.last_edge_ns;
-    u_dec.period_ns = dec_period_ns;
-    u_dec.bit_cycles = dec_bit_cycles;
-    u_dec.open_drain = dec_open_drain;
-    u_dec.pullup_ns = dec_pullup_ns;
+    u_dec.period_ns   = dec_period_ns;
+    u_dec.bit_cycles  = dec_bit_cycles;
+    u_dec.open_drain  = dec_open_drain;
+    u_dec.pullup_ns   = dec_pullup_ns;
     if (frames_drop) begin
       u_dec.frames.delete();
       frames_drop = 1'b0;
@@ -406,22 +407,29 @@ module tb_link_single
     bus_transfer(reqs, rsps);
     rsp = rsps[0];
     if (rsp.err !== expect_err) begin
-      fail($sformatf("write %03h <= %08h sel %h: %s, expected %s", adr, data, sel,
-                     rsp.err ? "ERR" : "ACK", expect_err ? "ERR" : "ACK"));
+      fail($sformatf(
+           "write %03h <= %08h sel %h: %s, expected %s",
+           adr,
+           data,
+           sel,
+           rsp.err ? "ERR" : "ACK",
+           expect_err ? "ERR" : "ACK"
+           ));
     end
   endtask
 
-  task automatic reg_read(input bit [11:0] adr, output bit [31:0] data, input bit expect_err = 1'b0);
+  task automatic reg_read(input bit [11:0] adr, output bit [31:0] data,
+                          input bit expect_err = 1'b0);
     wb_req_t reqs[$];
     wb_rsp_t rsps[$];
     wb_rsp_t rsp;
     reqs.push_back('{we: 1'b0, adr: adr, data: 32'h0, sel: 4'hF});
     bus_transfer(reqs, rsps);
-    rsp = rsps[0];
+    rsp  = rsps[0];
     data = rsp.data;
     if (rsp.err !== expect_err) begin
-      fail($sformatf("read %03h: %s, expected %s", adr, rsp.err ? "ERR" : "ACK",
-                     expect_err ? "ERR" : "ACK"));
+      fail($sformatf(
+           "read %03h: %s, expected %s", adr, rsp.err ? "ERR" : "ACK", expect_err ? "ERR" : "ACK"));
     end
   endtask
 
@@ -430,8 +438,10 @@ module tb_link_single
     bit [31:0] data;
     reg_read(adr, data);
     if ((data & mask) !== (expected & mask)) begin
-      fail($sformatf("%s: register %03h reads %08h, expected %08h (mask %08h)", what, adr, data,
-                     expected, mask));
+      fail(
+          $sformatf(
+          "%s: register %03h reads %08h, expected %08h (mask %08h)", what, adr, data, expected, mask
+          ));
     end
   endtask
 
@@ -492,7 +502,8 @@ module tb_link_single
     for (int i = 1; i < 16; i++) begin
       int unsigned expected = counts_before[i] + (delta.exists(i) ? delta[i] : 0);
       if (now[i] != expected) begin
-        fail($sformatf("%s: counter %s is %0d, expected %0d", what, count_name(i), now[i], expected));
+        fail($sformatf("%s: counter %s is %0d, expected %0d", what, count_name(i), now[i], expected
+             ));
       end
     end
     counts_before = now;
@@ -605,19 +616,32 @@ module tb_link_single
     realtime expected_ns;
     if (frame.source != 0) fail($sformatf("%s: frame from source %0d", what, frame.source));
     if (frame.preamble_bits != preamble) begin
-      fail($sformatf("%s: preamble of %0d bits, PREAMBLE is %0d", what, frame.preamble_bits, preamble));
+      fail($sformatf(
+           "%s: preamble of %0d bits, PREAMBLE is %0d", what, frame.preamble_bits, preamble));
     end
     if (!frame.delimiter_ok || !frame.code_ok || !frame.timing_ok || !frame.crc_ok || !frame.complete) begin
       fail($sformatf("%s: bad frame %s", what, frame_to_string(frame)));
     end
     if (frame.bytes != expected) begin
-      fail($sformatf("%s: frame bytes %s, expected %s", what, bytes_to_string(frame.bytes),
-                     bytes_to_string(expected)));
+      fail($sformatf(
+           "%s: frame bytes %s, expected %s",
+           what,
+           bytes_to_string(
+               frame.bytes
+           ),
+           bytes_to_string(
+               expected
+           )
+           ));
     end
     expected_ns = real'(frame_bits(preamble, expected.size() - 4)) * dut_bit_ns();
     if (frame.end_ns - frame.start_ns > expected_ns + 0.01 || frame.end_ns - frame.start_ns < expected_ns - 0.01) begin
-      fail($sformatf("%s: frame lasts %0.2f ns, expected %0.2f", what, frame.end_ns - frame.start_ns,
-                     expected_ns));
+      fail($sformatf(
+           "%s: frame lasts %0.2f ns, expected %0.2f",
+           what,
+           frame.end_ns - frame.start_ns,
+           expected_ns
+           ));
     end
     if (!od_mode) begin
       // Push-pull: the output enable covers exactly the frame.
@@ -627,7 +651,8 @@ module tb_link_single
         realtime rise = oe_rise_q[oe_rise_q.size()-1];
         realtime fall = oe_fall_q[oe_fall_q.size()-1];
         if (rise > frame.start_ns + 0.01 || rise < frame.start_ns - 0.01) begin
-          fail($sformatf("%s: oe rose at %0.2f, frame starts at %0.2f", what, rise, frame.start_ns));
+          fail($sformatf("%s: oe rose at %0.2f, frame starts at %0.2f", what, rise, frame.start_ns
+               ));
         end
         if (fall > frame.end_ns + 0.01 || fall < frame.end_ns - 0.01) begin
           fail($sformatf("%s: oe fell at %0.2f, frame ends at %0.2f", what, fall, frame.end_ns));
@@ -666,13 +691,19 @@ module tb_link_single
   // time may delay the edge that restarts the idle count, and the first
   // slot comes at most three cycles after the idle count is reached
   // (sections 7.1, 8.1, 8.3 and 8.5).
-  function automatic void check_gap(input realtime start_ns, input realtime end_ns, input int unsigned bits,
-                                    input string what);
+  function automatic void check_gap(input realtime start_ns, input realtime end_ns,
+                                    input int unsigned bits, input string what);
     realtime earliest = end_ns + period_ns() * real'(bits * bit_cycles + 2 + filter) - 0.05;
     realtime latest = end_ns + line_pullup_ns + period_ns() * real'(bits * bit_cycles + 3 + filter + 3) + 0.05;
     if (start_ns < earliest || start_ns > latest) begin
-      timing_fail($sformatf("%s starts %0.2f ns (%0.1f cycles) after the end of the frame before, expected %0.2f .. %0.2f ns",
-                     what, start_ns - end_ns, (start_ns - end_ns) / period_ns(), earliest - end_ns, latest - end_ns));
+      timing_fail($sformatf(
+                  "%s starts %0.2f ns (%0.1f cycles) after the end of the frame before, expected %0.2f .. %0.2f ns",
+                  what,
+                  start_ns - end_ns,
+                  (start_ns - end_ns) / period_ns(),
+                  earliest - end_ns,
+                  latest - end_ns
+                  ));
     end
   endfunction
 
@@ -695,8 +726,9 @@ module tb_link_single
   endtask
 
   // A DATA frame from the DUT; the peer answers it unless told otherwise.
-  task automatic expect_data(input bit seq, input bit sync, input bytes_t payload, input string what,
-                             output wire_frame_t frame, input realtime timeout_ns = 0.0);
+  task automatic expect_data(input bit seq, input bit sync, input bytes_t payload,
+                             input string what, output wire_frame_t frame,
+                             input realtime timeout_ns = 0.0);
     bit found;
     if (timeout_ns == 0.0) begin
       timeout_ns = real'(frame_bits(preamble, payload.size()) + ack_timeout + 40) * dut_bit_ns();
@@ -710,7 +742,8 @@ module tb_link_single
   endtask
 
   // The peer answers a DUT frame that ended at end_ns after its own turnaround.
-  task automatic peer_reply_after(input realtime end_ns, input int unsigned frame_type, input bit seq);
+  task automatic peer_reply_after(input realtime end_ns, input int unsigned frame_type,
+                                  input bit seq);
     realtime wait_until = end_ns + real'(peer_turnaround) * enc_period_ns * real'(peer_bit_cycles);
     if (wait_until > $realtime) #(wait_until - $realtime);
     peer_answer(frame_type, seq);
@@ -751,8 +784,9 @@ module tb_link_single
     end else begin
       bytes_t got = cli_rx_q.pop_front();
       if (got != payload) begin
-        fail($sformatf("%s: delivered %s, expected %s", what, bytes_to_string(got),
-                       bytes_to_string(payload)));
+        fail($sformatf(
+             "%s: delivered %s, expected %s", what, bytes_to_string(got), bytes_to_string(payload)
+             ));
       end
     end
   endtask
@@ -779,8 +813,15 @@ module tb_link_single
   task automatic test_regs();
     bit [31:0] data;
     int unsigned settings[7];
-    bit [11:0] setting_addr[7] = '{REG_BIT_CYCLES, REG_PREAMBLE, REG_FILTER, REG_TURNAROUND,
-                                   REG_ACK_TIMEOUT, REG_RETRY_LIMIT, REG_STUCK_LIMIT};
+    bit [11:0] setting_addr[7] = '{
+        REG_BIT_CYCLES,
+        REG_PREAMBLE,
+        REG_FILTER,
+        REG_TURNAROUND,
+        REG_ACK_TIMEOUT,
+        REG_RETRY_LIMIT,
+        REG_STUCK_LIMIT
+    };
     bit [31:0] setting_reset[7] = '{400, 16, 2, 4, 64, 3, 16};
     bit [31:0] setting_mask[7] = '{32'hFFFF, 32'hFF, 32'hF, 32'hFF, 32'hFFFF, 32'hF, 32'hFFFF};
     expect_reg(REG_ID, ID_VALUE, "ID");
@@ -848,7 +889,14 @@ module tb_link_single
     // Address bits [1:0] are ignored.
     expect_reg(REG_ID | 12'h3, ID_VALUE, "ID at byte offset 3");
     begin
-      bit [11:0] read_only[6] = '{REG_ID, REG_STATUS, REG_TX_STATUS, REG_RX_DATA, REG_RX_STATUS, REG_RX_BAUD};
+      bit [11:0] read_only[6] = '{
+          REG_ID,
+          REG_STATUS,
+          REG_TX_STATUS,
+          REG_RX_DATA,
+          REG_RX_STATUS,
+          REG_RX_BAUD
+      };
       foreach (read_only[i]) reg_write(read_only[i], 32'hFFFF_FFFF, 1'b1);
     end
     for (int code = 1; code <= 10; code++) reg_write(err_addr(code), 1, 1'b1);
@@ -914,7 +962,8 @@ module tb_link_single
       bus_transfer(reqs, rsps);
       for (int i = 0; i < 16; i++) begin
         if (rsps[i].err || rsps[i].data != ID_VALUE) fail("back-to-back ID read");
-        if (i > 0 && rsps[i].accept_cycle != rsps[i-1].accept_cycle + 1) fail("burst not at full rate");
+        if (i > 0 && rsps[i].accept_cycle != rsps[i-1].accept_cycle + 1)
+          fail("burst not at full rate");
       end
       if (!rsps[16].err) fail("unmapped write in a burst not ERR");
       if (rsps[17].err || rsps[17].data != 8) fail("PREAMBLE read after an ERR in a burst");
@@ -929,7 +978,11 @@ module tb_link_single
     int unsigned step = MAX_PAYLOAD > 80 ? 7 : 1;
     configure();
     snapshot();
-    for (int length = 0; length <= MAX_PAYLOAD; length += (length < 3 || length + step > MAX_PAYLOAD - 2) ? 1 : step) begin
+    for (
+        int length = 0;
+        length <= MAX_PAYLOAD;
+        length += (length < 3 || length + step > MAX_PAYLOAD - 2) ? 1 : step
+    ) begin
       bytes_t payload = random_bytes(length);
       wait_quiet(peer_turnaround);
       peer_data(seq, sync, payload);
@@ -940,7 +993,7 @@ module tb_link_single
         expect_no_delivery("DATA of 0 bytes");
       end
       delta[CNT_RX_FRAMES]++;
-      seq = !seq;
+      seq  = !seq;
       sync = 1'b0;
     end
     expect_counts(delta, "lengths 0 .. MAX_PAYLOAD");
@@ -979,7 +1032,11 @@ module tb_link_single
     realtime previous_ack_end = 0.0;
     configure();
     snapshot();
-    for (int length = 1; length <= MAX_PAYLOAD; length += (length < 3 || length + step > MAX_PAYLOAD - 2) ? 1 : step) begin
+    for (
+        int length = 1;
+        length <= MAX_PAYLOAD;
+        length += (length < 3 || length + step > MAX_PAYLOAD - 2) ? 1 : step
+    ) begin
       bytes_t payload = random_bytes(length);
       client_send(payload);
       expect_data(seq, sync, payload, $sformatf("message of %0d bytes", length), frame);
@@ -1036,7 +1093,7 @@ module tb_link_single
       // the next message follows at once.
       expect_status(0, $sformatf("back-to-back message %0d", i));
       if (i + 1 < 6) client_send(payloads[i+1]);
-      seq = !seq;
+      seq  = !seq;
       sync = 1'b0;
     end
   endtask
@@ -1060,13 +1117,14 @@ module tb_link_single
       reg_write(REG_TX_DATA, 1, 1'b1);  // busy
       reg_write(REG_TX_CTRL, 32'h2, 1'b1);
       reg_write(REG_TX_CTRL, 32'h1, 1'b1);
-      expect_data(seq, sync, payload, $sformatf("host message of %0d bytes", payload.size()), frame);
+      expect_data(seq, sync, payload, $sformatf("host message of %0d bytes", payload.size()),
+                  frame);
       peer_reply_after(frame.end_ns, TYPE_ACK, seq);
       wait_cycles(10 + 3 * bit_cycles);
       expect_reg(REG_TX_STATUS, 32'h200, "TX_STATUS done", 32'hF300);
       expect_reg(REG_ISR, 32'h1, "TX_DONE cause", 32'h1);
       reg_write(REG_ISR, 32'h1);
-      seq = !seq;
+      seq  = !seq;
       sync = 1'b0;
     end
     // Host message that fails: code NO_ACK in TX_STATUS.
@@ -1080,7 +1138,7 @@ module tb_link_single
     reg_write(REG_TX_CTRL, 32'h2);  // CLEAR clears DONE
     expect_reg(REG_TX_STATUS, 0, "TX_STATUS after CLEAR", 32'h3FF);
     // Receiving: two frames into the two buffers, read back through RX_DATA.
-    seq = 1'b0;
+    seq  = 1'b0;
     sync = 1'b1;
     for (int k = 0; k < 3; k++) begin
       bytes_t payload = random_bytes(k == 1 ? MAX_PAYLOAD : k + 1);
@@ -1088,7 +1146,7 @@ module tb_link_single
       wait_quiet(peer_turnaround);
       peer_data(seq, sync, payload);
       expect_answer(TYPE_ACK, seq, "host-route DATA");
-      seq = !seq;
+      seq  = !seq;
       sync = 1'b0;
       wait_quiet(peer_turnaround);
       peer_data(seq, sync, second);
@@ -1144,9 +1202,9 @@ module tb_link_single
     end
     peer_reply_after(frame.end_ns, TYPE_ACK, 0);
     expect_status(0, "message after a NAK");
-    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_FRAMES]  = 2;
     delta[CNT_TX_RETRIES] = 1;
-    delta[CNT_TX_ACKED] = 1;
+    delta[CNT_TX_ACKED]   = 1;
     expect_counts(delta, "NAK and retransmit");
     delta.delete();
     // ACK with the other SEQ: ignored, the timeout repeats the frame.
@@ -1157,9 +1215,9 @@ module tb_link_single
     expect_data(1, 0, payload, "attempt after an ACK of the other SEQ", frame);
     peer_reply_after(frame.end_ns, TYPE_ACK, 1);
     expect_status(0, "message after a wrong-SEQ ACK");
-    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_FRAMES]  = 2;
     delta[CNT_TX_RETRIES] = 1;
-    delta[CNT_TX_ACKED] = 1;
+    delta[CNT_TX_ACKED]   = 1;
     expect_counts(delta, "ACK of the other SEQ");
     delta.delete();
     // Bad CRC on an ACK: counted, ignored, the timeout repeats the frame.
@@ -1305,16 +1363,19 @@ module tb_link_single
       // ACK_TIMEOUT bit periods after the release, the first slot at most
       // three cycles after the timeout (sections 8.1, 8.3).
       if (frame.start_ns < expected - 0.05 || frame.start_ns > expected + 3.0 * period_ns() + 0.05) begin
-        timing_fail($sformatf("retransmission %0.2f ns after the release, expected %0.2f .. %0.2f (ACK_TIMEOUT)",
-                              frame.start_ns - first_end, expected - first_end,
-                              expected - first_end + 3.0 * period_ns()));
+        timing_fail($sformatf(
+                    "retransmission %0.2f ns after the release, expected %0.2f .. %0.2f (ACK_TIMEOUT)",
+                    frame.start_ns - first_end,
+                    expected - first_end,
+                    expected - first_end + 3.0 * period_ns()
+                    ));
       end
     end
     peer_reply_after(frame.end_ns, TYPE_ACK, 0);
     expect_status(0, "message after a lost ACK");
-    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_FRAMES]  = 2;
     delta[CNT_TX_RETRIES] = 1;
-    delta[CNT_TX_ACKED] = 1;
+    delta[CNT_TX_ACKED]   = 1;
     expect_counts(delta, "lost ACK");
     expect_reg(REG_STATUS, 32'h0000_0029, "STATUS after the message (SEQ 1, SYNC 0)", 32'h7F);
   endtask
@@ -1388,14 +1449,17 @@ module tb_link_single
       set_peer_timing();
       wait_quiet(peer_turnaround);
       peer_data(seq, i == 0, payload);
-      expect_answer(TYPE_ACK, seq, $sformatf("BIT_CYCLES %0d, peer clock x %0.2f", bit_cycles, ratios[i]));
-      expect_delivery(payload, $sformatf("BIT_CYCLES %0d, peer clock x %0.2f", bit_cycles, ratios[i]));
+      expect_answer(TYPE_ACK, seq, $sformatf(
+                    "BIT_CYCLES %0d, peer clock x %0.2f", bit_cycles, ratios[i]));
+      expect_delivery(payload, $sformatf("BIT_CYCLES %0d, peer clock x %0.2f", bit_cycles, ratios[i]
+                      ));
       reg_read(REG_RX_BAUD, baud);
       // S = four half-bits of the peer in DUT cycles, each within a cycle of
       // sampling (floor of H1 + H2 over r, twice).
       expected = 2.0 * real'(peer_bit_cycles) / ratios[i];
       if (real'(baud) < expected - 3.0 || real'(baud) > expected + 3.0) begin
-        fail($sformatf("RX_BAUD %0d at peer clock x %0.2f, expected %0.1f +- 3", baud, ratios[i], expected));
+        fail($sformatf(
+             "RX_BAUD %0d at peer clock x %0.2f, expected %0.1f +- 3", baud, ratios[i], expected));
       end
       $display("BIT_CYCLES %0d peer x %0.2f: RX_BAUD %0d (expected about %0.1f)", bit_cycles,
                ratios[i], baud, expected);
@@ -1432,7 +1496,7 @@ module tb_link_single
       peer_data(seq, sync, payload);
       expect_answer(TYPE_ACK, seq, $sformatf("peer clock %0d %%", step));
       expect_delivery(payload, $sformatf("peer clock %0d %%", step));
-      seq = !seq;
+      seq  = !seq;
       sync = 1'b0;
     end
   endtask
@@ -1536,11 +1600,11 @@ module tb_link_single
       slots = frame_slots(frame_bytes, peer_preamble);
       // Move the edge at the start of `slot` by `shift` cycles: the slot
       // before grows, for data edges the slot itself shrinks.
-      enc_stretch[slot-1] = real'(int'(enc_slot_ns(slot - 1) / enc_period_ns) + shift)
-          / (enc_slot_ns(slot - 1) / enc_period_ns);
+      enc_stretch[slot-1] = real'(int'(enc_slot_ns(slot - 1) / enc_period_ns) + shift) /
+          (enc_slot_ns(slot - 1) / enc_period_ns);
       if (kind <= 4) begin
-        enc_stretch[slot] = real'(int'(enc_slot_ns(slot) / enc_period_ns) - shift)
-            / (enc_slot_ns(slot) / enc_period_ns);
+        enc_stretch[slot] = real'(int'(enc_slot_ns(slot) / enc_period_ns) - shift) /
+            (enc_slot_ns(slot) / enc_period_ns);
       end
       wait_quiet(peer_turnaround);
       enc_play(slots);
@@ -1548,7 +1612,8 @@ module tb_link_single
       if (taken) begin
         wire_frame_t frame;
         bit found;
-        next_frame(0, real'(turnaround + 2 * frame_bits(preamble, 0) + 8) * dut_bit_ns(), frame, found);
+        next_frame(0, real'(turnaround + 2 * frame_bits(preamble, 0) + 8) * dut_bit_ns(), frame,
+                   found);
         if (!found) fail($sformatf("%s: no ACK", what));
         else check_dut_frame(frame, build_frame(header_byte(TYPE_ACK, seq, 0), '{}), what);
         expect_delivery(payload, what);
@@ -1602,7 +1667,8 @@ module tb_link_single
         expect_no_delivery("glitch over FILTER");
         delta[CODE_VIOLATION] = 1;
       end
-      expect_counts(delta, $sformatf("glitch of %0.2f cycles, FILTER %0d", width / period_ns(), filter));
+      expect_counts(delta, $sformatf(
+                    "glitch of %0.2f cycles, FILTER %0d", width / period_ns(), filter));
       delta.delete();
     end
     // Glitches on the idle line, under and over FILTER: no frame, no error.
@@ -1630,8 +1696,16 @@ module tb_link_single
     // The last slot is left out only when the last bit is 0: for a 1 the
     // release itself makes the middle edge and the frame is whole.
     for (int i = 0; i < 8; i++) begin
-      int unsigned cuts[8] = '{5, 2 * peer_preamble, 2 * peer_preamble + 3, data_slot + 1, data_slot + 20,
-                               data_slot + 16 * 3 + 7, slots.size() - 2, slots.size() - 1};
+      int unsigned cuts[8] = '{
+          5,
+          2 * peer_preamble,
+          2 * peer_preamble + 3,
+          data_slot + 1,
+          data_slot + 20,
+          data_slot + 16 * 3 + 7,
+          slots.size() - 2,
+          slots.size() - 1
+      };
       int unsigned cut = cuts[i];
       if (i == 7 && frame_bytes[frame_bytes.size()-1][0]) continue;
       wait_quiet(peer_turnaround);
@@ -1698,8 +1772,8 @@ module tb_link_single
     peer_reply_after(frame.end_ns, TYPE_ACK, 1);
     expect_status(0, "message after the line came back");
     delta[CODE_STUCK_LOW] = 1;
-    delta[CNT_TX_FRAMES] = 1;
-    delta[CNT_TX_ACKED] = 1;
+    delta[CNT_TX_FRAMES]  = 1;
+    delta[CNT_TX_ACKED]   = 1;
     expect_counts(delta, "stuck low while idle");
     delta.delete();
     // Stuck low in the middle of the DUT's frame: collision, then the
@@ -1709,7 +1783,8 @@ module tb_link_single
     wait (link_oe === 1'b1);
     wait_ns(real'(preamble + 10) * dut_bit_ns());
     line_stuck = STUCK_LOW;
-    expect_status(CODE_STUCK_LOW, "message when the line sticks low", real'(stuck_limit + 10) * dut_bit_ns());
+    expect_status(CODE_STUCK_LOW, "message when the line sticks low",
+                  real'(stuck_limit + 10) * dut_bit_ns());
     line_stuck = STUCK_NONE;
     lfsr = lfsr_step(lfsr);
     delta[CODE_STUCK_LOW] = 1;
@@ -1744,7 +1819,8 @@ module tb_link_single
     client_send(payload);
     expect_status(CODE_COLLISION, "message on a line stuck high");
     if (oe_rise_q.size() != 1 + retry_limit) begin
-      fail($sformatf("%0d attempts on a line stuck high, expected %0d", oe_rise_q.size(), 1 + retry_limit));
+      fail($sformatf(
+           "%0d attempts on a line stuck high, expected %0d", oe_rise_q.size(), 1 + retry_limit));
     end else begin
       for (int n = 1; n <= retry_limit; n++) begin
         int unsigned backoff;
@@ -1755,14 +1831,22 @@ module tb_link_single
         gap = oe_rise_q[n] - oe_fall_q[n-1];
         expected = real'(turnaround + backoff) * dut_bit_ns();
         if (gap < expected - period_ns() - 0.02 || gap > expected + 4.0 * period_ns()) begin
-          timing_fail($sformatf("back-off after collision %0d: %0.2f bit periods, expected %0d + %0d", n,
-                         gap / dut_bit_ns(), turnaround, backoff));
+          timing_fail($sformatf(
+                      "back-off after collision %0d: %0.2f bit periods, expected %0d + %0d",
+                      n,
+                      gap / dut_bit_ns(),
+                      turnaround,
+                      backoff
+                      ));
         end
         // The collision is seen in the last cycle of the first slot, so the
         // attempt drives at most H1 + 2 cycles.
         if (oe_fall_q[n-1] - oe_rise_q[n-1] > real'(bit_cycles / 2 + 3) * period_ns()) begin
-          fail($sformatf("attempt %0d drove %0.1f cycles on a line stuck high", n,
-                         (oe_fall_q[n-1] - oe_rise_q[n-1]) / period_ns()));
+          fail($sformatf(
+               "attempt %0d drove %0.1f cycles on a line stuck high",
+               n,
+               (oe_fall_q[n-1] - oe_rise_q[n-1]) / period_ns()
+               ));
         end
       end
     end
@@ -1818,21 +1902,26 @@ module tb_link_single
           // either reading of where it starts.
           realtime from_release = answer_frame.end_ns + real'(turnaround + backoff) * dut_bit_ns();
           if (frame.start_ns < from_release - period_ns() - 0.02 || frame.start_ns > from_release + 4.0 * period_ns()) begin
-            timing_fail($sformatf("%s: DATA %0.2f bit periods after the DUT's ACK, expected TURNAROUND %0d + BACKOFF %0d",
-                           what, (frame.start_ns - answer_frame.end_ns) / dut_bit_ns(), turnaround, backoff));
+            timing_fail($sformatf(
+                        "%s: DATA %0.2f bit periods after the DUT's ACK, expected TURNAROUND %0d + BACKOFF %0d",
+                        what,
+                        (frame.start_ns - answer_frame.end_ns) / dut_bit_ns(),
+                        turnaround,
+                        backoff
+                        ));
           end
         end
       end
       peer_reply_after(frame.end_ns, TYPE_ACK, dut_seq);
       expect_status(0, {what, ": DUT message"});
-      dut_seq = !dut_seq;
+      dut_seq  = !dut_seq;
       peer_seq = !peer_seq;
     end
     delta[CODE_COLLISION] = 3;
-    delta[CNT_TX_FRAMES] = 6;
+    delta[CNT_TX_FRAMES]  = 6;
     delta[CNT_TX_RETRIES] = 3;
-    delta[CNT_TX_ACKED] = 3;
-    delta[CNT_RX_FRAMES] = 3;
+    delta[CNT_TX_ACKED]   = 3;
+    delta[CNT_RX_FRAMES]  = 3;
     expect_counts(delta, "collisions");
   endtask
 
@@ -1867,7 +1956,8 @@ module tb_link_single
     // Hold for a long time: the buffered frames stay offered.
     wait_cycles(20 * bit_cycles);
     if (cli_rx_bytes != 0) fail("bytes taken while ready is low");
-    if (cli_rx_valid !== 1'b1 || cli_rx_data !== payload[0][0]) fail("first frame not offered while stalled");
+    if (cli_rx_valid !== 1'b1 || cli_rx_data !== payload[0][0])
+      fail("first frame not offered while stalled");
     cli_ready_mode = READY_RANDOM;
     expect_delivery(payload[0], "first buffered frame");
     expect_delivery(payload[1], "second buffered frame");
@@ -1977,7 +2067,7 @@ module tb_link_single
     expect_no_delivery("disabled frames");
     delta[CODE_DISABLED] = 2;
     delta[CNT_TX_FRAMES] = 2;
-    delta[CNT_TX_ACKED] = 1;
+    delta[CNT_TX_ACKED]  = 1;
     expect_counts(delta, "disable");
     // Enabled again: the next message goes with SEQ 0, SYNC 1.
     reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE | CTRL_OD);
@@ -2036,7 +2126,8 @@ module tb_link_single
     // Counters clear with CTRL.CLEAR; RX_BAUD stays.
     reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE | CTRL_OD | CTRL_CLEAR);
     for (int code = 1; code <= 10; code++) expect_reg(err_addr(code), 0, "counter after CLEAR");
-    for (int i = 0; i < 5; i++) expect_reg(REG_TX_FRAMES + 12'(4 * i), 0, "traffic counter after CLEAR");
+    for (int i = 0; i < 5; i++)
+      expect_reg(REG_TX_FRAMES + 12'(4 * i), 0, "traffic counter after CLEAR");
     expect_baud(2.0 * real'(peer_bit_cycles), "RX_BAUD after CLEAR");
   endtask
 
@@ -2051,7 +2142,8 @@ module tb_link_single
       peer_bit_cycles = settings[k];
       configure();
       client_send(payload);
-      expect_data(0, 1, payload, $sformatf("message at BIT_CYCLES %0d after a change", bit_cycles), frame);
+      expect_data(0, 1, payload, $sformatf("message at BIT_CYCLES %0d after a change", bit_cycles),
+                  frame);
       peer_reply_after(frame.end_ns, TYPE_ACK, 0);
       expect_status(0, $sformatf("message at BIT_CYCLES %0d", bit_cycles));
       wait_quiet(peer_turnaround);

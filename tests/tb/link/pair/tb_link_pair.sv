@@ -28,29 +28,29 @@ module tb_link_pair
   always @(posedge clk_b) cycle_b <= cycle_b + 1;
 
   // Per-end nets, index 0 = A (HEAD), 1 = B (ARM).
-  logic        wb_cyc      [N_ENDS];
-  logic        wb_stb      [N_ENDS];
-  logic        wb_we       [N_ENDS];
-  logic [11:0] wb_adr      [N_ENDS];
-  logic [31:0] wb_dat_m2s  [N_ENDS];
-  logic [ 3:0] wb_sel      [N_ENDS];
-  logic [31:0] wb_dat_s2m  [N_ENDS];
-  logic        wb_ack      [N_ENDS];
-  logic        wb_err      [N_ENDS];
-  logic        wb_stall    [N_ENDS];
-  logic        irq         [N_ENDS];
-  logic        link_tx     [N_ENDS];
-  logic        link_oe     [N_ENDS];
-  logic        tx_valid    [N_ENDS];
-  logic        tx_ready    [N_ENDS];
-  logic [ 7:0] tx_data     [N_ENDS];
-  logic        tx_last     [N_ENDS];
-  logic        tx_done     [N_ENDS];
-  logic [ 3:0] tx_status   [N_ENDS];
-  logic        rx_valid    [N_ENDS];
-  logic        rx_ready    [N_ENDS];
-  logic [ 7:0] rx_data     [N_ENDS];
-  logic        rx_last     [N_ENDS];
+  logic        wb_cyc    [N_ENDS];
+  logic        wb_stb    [N_ENDS];
+  logic        wb_we     [N_ENDS];
+  logic [11:0] wb_adr    [N_ENDS];
+  logic [31:0] wb_dat_m2s[N_ENDS];
+  logic [ 3:0] wb_sel    [N_ENDS];
+  logic [31:0] wb_dat_s2m[N_ENDS];
+  logic        wb_ack    [N_ENDS];
+  logic        wb_err    [N_ENDS];
+  logic        wb_stall  [N_ENDS];
+  logic        irq       [N_ENDS];
+  logic        link_tx   [N_ENDS];
+  logic        link_oe   [N_ENDS];
+  logic        tx_valid  [N_ENDS];
+  logic        tx_ready  [N_ENDS];
+  logic [ 7:0] tx_data   [N_ENDS];
+  logic        tx_last   [N_ENDS];
+  logic        tx_done   [N_ENDS];
+  logic [ 3:0] tx_status [N_ENDS];
+  logic        rx_valid  [N_ENDS];
+  logic        rx_ready  [N_ENDS];
+  logic [ 7:0] rx_data   [N_ENDS];
+  logic        rx_last   [N_ENDS];
   logic        line;
   logic        enc_tx;
   logic        enc_oe;
@@ -259,10 +259,12 @@ module tb_link_pair
 
   // Line outputs at every edge of each end (section 5.1, open-drain use).
   always @(posedge clk_a) begin
-    if (rst_a_n && (link_tx[0] !== 1'b0 || $isunknown(link_oe[0]))) fail("A: link_tx_o high or oe unknown");
+    if (rst_a_n && (link_tx[0] !== 1'b0 || $isunknown(link_oe[0])))
+      fail("A: link_tx_o high or oe unknown");
   end
   always @(posedge clk_b) begin
-    if (rst_b_n && (link_tx[1] !== 1'b0 || $isunknown(link_oe[1]))) fail("B: link_tx_o high or oe unknown");
+    if (rst_b_n && (link_tx[1] !== 1'b0 || $isunknown(link_oe[1])))
+      fail("B: link_tx_o high or oe unknown");
   end
 
   // ---------------------------------------------------------------------------
@@ -274,7 +276,8 @@ module tb_link_pair
     wb_rsp_t rsp;
     if (end_index == 0) u_wb_a.write(adr, data, 4'hF, rsp);
     else u_wb_b.write(adr, data, 4'hF, rsp);
-    if (rsp.err !== expect_err) fail($sformatf("end %0d write %03h <= %08h: ERR %0b", end_index, adr, data, rsp.err));
+    if (rsp.err !== expect_err)
+      fail($sformatf("end %0d write %03h <= %08h: ERR %0b", end_index, adr, data, rsp.err));
   endtask
 
   task automatic reg_read(input int end_index, input bit [11:0] adr, output bit [31:0] data);
@@ -300,7 +303,7 @@ module tb_link_pair
 
   function automatic void set_decoder();
     for (int i = 0; i < N_ENDS; i++) begin
-      u_dec.period_ns[i] = period_ns(i);
+      u_dec.period_ns[i]  = period_ns(i);
       u_dec.bit_cycles[i] = bit_cycles;
       u_dec.open_drain[i] = 1'b1;
     end
@@ -361,10 +364,24 @@ module tb_link_pair
   endtask
 
   function automatic string counts_to_string(counts_t counts);
-    return $sformatf("NO_ACK %0d COLL %0d STUCK %0d LEN %0d DIS %0d VIOL %0d CRC %0d OVF %0d CUT %0d FMT %0d | TX %0d RETRY %0d ACKED %0d RX %0d DUP %0d",
-                     counts[1], counts[2], counts[3], counts[4], counts[5], counts[6], counts[7],
-                     counts[8], counts[9], counts[10], counts[11], counts[12], counts[13],
-                     counts[14], counts[15]);
+    return $sformatf(
+        "NO_ACK %0d COLL %0d STUCK %0d LEN %0d DIS %0d VIOL %0d CRC %0d OVF %0d CUT %0d FMT %0d | TX %0d RETRY %0d ACKED %0d RX %0d DUP %0d",
+        counts[1],
+        counts[2],
+        counts[3],
+        counts[4],
+        counts[5],
+        counts[6],
+        counts[7],
+        counts[8],
+        counts[9],
+        counts[10],
+        counts[11],
+        counts[12],
+        counts[13],
+        counts[14],
+        counts[15]
+    );
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -384,8 +401,13 @@ module tb_link_pair
   // been quiet for a while, or the time limit.
   task automatic drain(input realtime limit_ns);
     realtime limit = $realtime + limit_ns;
-    while ((!end_idle(0) || !end_idle(1) || $realtime - u_line.last_edge_ns < 200.0 * period_ns(0) * real'(bit_cycles) / 16.0)
-           && $realtime < limit) begin
+    while ((!end_idle(
+        0
+    ) || !end_idle(
+        1
+    ) || $realtime - u_line.last_edge_ns < 200.0 * period_ns(
+        0
+    ) * real'(bit_cycles) / 16.0) && $realtime < limit) begin
       #(50.0);
     end
     if (!end_idle(0) || !end_idle(1)) fail("traffic did not drain in time");
@@ -394,7 +416,8 @@ module tb_link_pair
   function automatic void close_boards();
     for (int i = 0; i < N_ENDS; i++) board[i].finish(1'b1);
     for (int i = 0; i < N_ENDS; i++) begin
-      if (board[i].errors != 0) fail($sformatf("scoreboard of end %0d: %0d errors", i, board[i].errors));
+      if (board[i].errors != 0)
+        fail($sformatf("scoreboard of end %0d: %0d errors", i, board[i].errors));
     end
   endfunction
 
@@ -424,7 +447,8 @@ module tb_link_pair
     u_cli_b.tx_gap_max = 3;
     if ($test$plusargs("noise")) begin
       // Glitches of at most FILTER cycles of the faster clock: removed.
-      u_line.noise_width_ns = real'(filter) * (period_ns(0) < period_ns(1) ? period_ns(0) : period_ns(1)) - 0.4;
+      u_line.noise_width_ns =
+          real'(filter) * (period_ns(0) < period_ns(1) ? period_ns(0) : period_ns(1)) - 0.4;
       u_line.noise_gap_ns = 40.0 * period_ns(0) * real'(bit_cycles);
       u_line.noise_on = 1'b1;
     end
@@ -442,7 +466,11 @@ module tb_link_pair
       if (error_gap_ns > 0.0) begin
         // Half-bit errors at random times while traffic runs.
         #(1000.0);
-        while (!end_idle(0) || !end_idle(1)) begin
+        while (!end_idle(
+            0
+        ) || !end_idle(
+            1
+        )) begin
           #(error_gap_ns * (0.5 + real'(rand_below(1000)) / 1000.0));
           u_line.disturb(0.0, period_ns(0) * real'(bit_cycles) / 2.0);
         end
@@ -458,22 +486,33 @@ module tb_link_pair
     for (int i = 0; i < N_ENDS; i++) begin
       int far = 1 - i;
       if (counts[i][13] != board[i].ok_count) begin
-        fail($sformatf("end %0d: TX_ACKED %0d, %0d messages acknowledged", i, counts[i][13], board[i].ok_count));
+        fail($sformatf(
+             "end %0d: TX_ACKED %0d, %0d messages acknowledged", i, counts[i][13], board[i].ok_count
+             ));
       end
       if (counts[far][14] < board[i].delivered_count) begin
-        fail($sformatf("end %0d: RX_FRAMES %0d under the %0d messages delivered", far, counts[far][14],
-                       board[i].delivered_count));
+        fail($sformatf(
+             "end %0d: RX_FRAMES %0d under the %0d messages delivered",
+             far,
+             counts[far][14],
+             board[i].delivered_count
+             ));
       end
       if (error_gap_ns == 0.0 && !$test$plusargs("noise_errors")) begin
         // No injected error: no code violation, CRC, cut, format or length
         // error and no failed message.
         for (int code = 4; code <= 10; code++) begin
           if (code != CODE_RX_OVERFLOW && code != CODE_DISABLED && counts[i][code] != 0) begin
-            fail($sformatf("end %0d: error code %0d counted %0d times without injected errors", i, code,
-                           counts[i][code]));
+            fail($sformatf(
+                 "end %0d: error code %0d counted %0d times without injected errors",
+                 i,
+                 code,
+                 counts[i][code]
+                 ));
           end
         end
-        if (board[i].failed_count != 0) fail($sformatf("end %0d: %0d messages failed", i, board[i].failed_count));
+        if (board[i].failed_count != 0)
+          fail($sformatf("end %0d: %0d messages failed", i, board[i].failed_count));
       end
     end
   endtask
@@ -515,10 +554,12 @@ module tb_link_pair
         for (int i = 0; i < N_ENDS; i++) begin
           read_counts(i, counts_end[i]);
           if (board[i].ok_count != ok_before[i] + 1) ok = 1'b0;
-          for (int code = 1; code <= 10; code++) if (counts_end[i][code] != counts_start[i][code]) ok = 1'b0;
+          for (int code = 1; code <= 10; code++)
+          if (counts_end[i][code] != counts_start[i][code]) ok = 1'b0;
         end
-        $display("clock difference %s%0d %%: %s (A %s; B %s)", sign == 0 ? "+" : "-", pct, ok ? "ok" : "errors",
-                 counts_to_string(counts_end[0]), counts_to_string(counts_end[1]));
+        $display("clock difference %s%0d %%: %s (A %s; B %s)", sign == 0 ? "+" : "-", pct,
+                 ok ? "ok" : "errors", counts_to_string(counts_end[0]), counts_to_string(
+                 counts_end[1]));
         if (ok) tolerance_pct[sign] = pct;
         else stopped[sign] = 1'b1;
         if (pct == 0 && !ok) begin
@@ -531,10 +572,13 @@ module tb_link_pair
     label = bit_cycles == 16 ? "clk/16" : $sformatf("BIT_CYCLES %0d", bit_cycles);
     begin
       int unsigned measured = tolerance_pct[0] < tolerance_pct[1] ? tolerance_pct[0] : tolerance_pct[1];
-      $display("MEASURE link clock difference decoded without error at %s: +%0d %% / -%0d %% (both signs: %0d %%%s), target 10 %%",
-               label, tolerance_pct[0], tolerance_pct[1], measured,
-               (stopped[0] && stopped[1]) ? "" : $sformatf("; the sweep ends at %0d %%, so at least this", max_pct));
-      if (measured < 10) fail($sformatf("clock tolerance %0d %% under the 10 %% target at %s", measured, label));
+      $display(
+          "MEASURE link clock difference decoded without error at %s: +%0d %% / -%0d %% (both signs: %0d %%%s), target 10 %%",
+          label, tolerance_pct[0], tolerance_pct[1], measured,
+          (stopped[0] && stopped[1]) ? "" : $sformatf
+          ("; the sweep ends at %0d %%, so at least this", max_pct));
+      if (measured < 10)
+        fail($sformatf("clock tolerance %0d %% under the 10 %% target at %s", measured, label));
     end
   endtask
 
@@ -572,13 +616,15 @@ module tb_link_pair
     // Ideal message period: DATA, TURNAROUND at B, ACK, TURNAROUND at A,
     // each responder adding its input delay of 3 + FILTER and at most two
     // cycles (and one of sampling).
-    ideal_period_ns = real'(frame_bits(preamble, length) + turnaround) * period_ns(0) * real'(bit_cycles)
-        + real'(turnaround * bit_cycles + frame_bits(preamble, 0) * bit_cycles + 3 + filter + 3) * period_ns(1)
-        + real'(3 + filter + 3) * period_ns(0);
+    ideal_period_ns =
+        real'(frame_bits(preamble, length) + turnaround) * period_ns(0) * real'(bit_cycles) +
+        real'(turnaround * bit_cycles + frame_bits(preamble, 0) * bit_cycles + 3 + filter + 3) *
+        period_ns(1) + real'(3 + filter + 3) * period_ns(0);
     measured_rate = real'(messages - 1) / ((last_start - first_start) * 1.0e-9);
     target_rate = 1.0 / (ideal_period_ns * 1.0e-9);
-    $display("MEASURE link 64-byte message rate at BIT_CYCLES %0d, clock difference %0.1f %%: %0.0f messages/s, target %0.0f messages/s (back-to-back frames, only the turnaround gap; A at %0.1f MHz)",
-             bit_cycles, difference * 100.0, measured_rate, target_rate, 1000.0 / period_ns(0));
+    $display(
+        "MEASURE link 64-byte message rate at BIT_CYCLES %0d, clock difference %0.1f %%: %0.0f messages/s, target %0.0f messages/s (back-to-back frames, only the turnaround gap; A at %0.1f MHz)",
+        bit_cycles, difference * 100.0, measured_rate, target_rate, 1000.0 / period_ns(0));
     if (measured_rate < target_rate * 0.9999) begin
       fail($sformatf("message rate %0.0f/s under the target %0.0f/s", measured_rate, target_rate));
     end
@@ -586,7 +632,9 @@ module tb_link_pair
     foreach (u_dec.frames[i]) begin
       if (i > 0 && u_dec.frames[i].source == 0 && u_dec.frames[i-1].source == 1) begin
         realtime gap = u_dec.frames[i].start_ns - u_dec.frames[i-1].end_ns;
-        realtime limit = real'(turnaround * bit_cycles + 3 + filter + 3) * period_ns(0) + u_line.pullup_ns + 0.05;
+        realtime limit = real'(turnaround * bit_cycles + 3 + filter + 3) * period_ns(
+            0
+        ) + u_line.pullup_ns + 0.05;
         if (gap > limit) fail($sformatf("DATA %0.2f ns after the ACK, limit %0.2f", gap, limit));
       end
     end
@@ -615,9 +663,11 @@ module tb_link_pair
     for (int i = 0; i < N_ENDS; i++) begin
       read_counts(i, counts[i]);
       $display("end %0d counters: %s", i, counts_to_string(counts[i]));
-      if (board[i].failed_count != 0) fail($sformatf("end %0d: %0d messages failed", i, board[i].failed_count));
+      if (board[i].failed_count != 0)
+        fail($sformatf("end %0d: %0d messages failed", i, board[i].failed_count));
     end
-    if (counts[0][CODE_COLLISION] + counts[1][CODE_COLLISION] == 0) fail("no collision in the collide test");
+    if (counts[0][CODE_COLLISION] + counts[1][CODE_COLLISION] == 0)
+      fail("no collision in the collide test");
   endtask
 
   // Lost ACK: B's ACK to A is hit by a half-bit error; A repeats the frame
@@ -632,8 +682,8 @@ module tb_link_pair
       // The first frame B sends after A's DATA is its ACK; disturb its middle.
       wait (link_oe[0] === 1'b1);
       wait (link_oe[1] === 1'b1);
-      u_line.disturb(real'(preamble + 10) * period_ns(1) * real'(bit_cycles) + period_ns(1) * real'(bit_cycles) / 4.0,
-                     period_ns(1) * real'(bit_cycles) / 2.0);
+      u_line.disturb(real'(preamble + 10) * period_ns(1) * real'(bit_cycles) + period_ns(1
+                     ) * real'(bit_cycles) / 4.0, period_ns(1) * real'(bit_cycles) / 2.0);
       lost++;
       while (!end_idle(0)) #(100.0);
     end
@@ -643,8 +693,10 @@ module tb_link_pair
       read_counts(i, counts[i]);
       $display("end %0d counters: %s", i, counts_to_string(counts[i]));
     end
-    if (counts[1][15] != lost) fail($sformatf("B: RX_DUPLICATES %0d, %0d ACKs lost", counts[1][15], lost));
-    if (counts[0][12] != lost) fail($sformatf("A: TX_RETRIES %0d, %0d ACKs lost", counts[0][12], lost));
+    if (counts[1][15] != lost)
+      fail($sformatf("B: RX_DUPLICATES %0d, %0d ACKs lost", counts[1][15], lost));
+    if (counts[0][12] != lost)
+      fail($sformatf("A: TX_RETRIES %0d, %0d ACKs lost", counts[0][12], lost));
     if (board[0].ok_count != 6) fail("A: not every message acknowledged after a lost ACK");
   endtask
 
@@ -679,7 +731,8 @@ module tb_link_pair
       end
     join
     drain(2.0e6);
-    $display("exempt by resets: A to B %0d, B to A %0d", board[0].exempt_count(), board[1].exempt_count());
+    $display("exempt by resets: A to B %0d, B to A %0d", board[0].exempt_count(),
+             board[1].exempt_count());
     close_boards();
   endtask
 

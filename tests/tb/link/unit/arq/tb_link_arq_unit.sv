@@ -126,7 +126,7 @@ module tb_link_arq_unit
   // ---------------------------------------------------------------------------
 
   typedef struct {
-    longint cycle;
+    longint   cycle;
     bit [7:0] hdr;
     bit [7:0] len;
   } start_t;
@@ -169,8 +169,7 @@ module tb_link_arq_unit
     @(posedge clk);
     #0.2;
     if (auto_tx && tx_start === 1'b1) begin
-      length = tx_frame_cycles != 0 ? tx_frame_cycles
-          : frame_bits(8, tx_len) * bit_cycles_q;
+      length  = tx_frame_cycles != 0 ? tx_frame_cycles : frame_bits(8, tx_len) * bit_cycles_q;
       tx_busy = 1'b1;
       stopped = 1'b0;
       for (int unsigned i = 0; i < length; i++) begin
@@ -256,17 +255,25 @@ module tb_link_arq_unit
       return;
     end
     if (starts[index].cycle < earliest || starts[index].cycle > latest) begin
-      fail($sformatf("%s: start in cycle %0d, expected %0d .. %0d", what, starts[index].cycle, earliest,
-                     latest));
+      fail(
+          $sformatf(
+          "%s: start in cycle %0d, expected %0d .. %0d", what, starts[index].cycle, earliest, latest
+          ));
     end
     if (starts[index].hdr != header || starts[index].len != length) begin
-      fail($sformatf("%s: header %02h length %0d, expected %02h %0d", what, starts[index].hdr,
-                     starts[index].len, header, length));
+      fail($sformatf(
+           "%s: header %02h length %0d, expected %02h %0d",
+           what,
+           starts[index].hdr,
+           starts[index].len,
+           header,
+           length
+           ));
     end
   endfunction
 
   task automatic offer(input int unsigned length);
-    txb_len = length;
+    txb_len   = length;
     txb_ready = 1'b1;
   endtask
 
@@ -288,7 +295,8 @@ module tb_link_arq_unit
   function automatic void expect_events(input int unsigned expected[10], input string what);
     for (int i = 0; i < 10; i++) begin
       if (event_counts[i] != expected[i]) begin
-        fail($sformatf("%s: event bit %0d counted %0d, expected %0d", what, i, event_counts[i], expected[i]));
+        fail($sformatf(
+             "%s: event bit %0d counted %0d, expected %0d", what, i, event_counts[i], expected[i]));
       end
     end
   endfunction
@@ -307,7 +315,8 @@ module tb_link_arq_unit
     int unsigned h2 = b - b / 2;
     bit [15:0] lfsr = ROLE == 0 ? SEED_HEAD : SEED_ARM;
     // 1. Acknowledged: starts within two cycles once idle >= TURNAROUND.
-    $display("phase 1 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(), tx_end_cycles.size(), done_cycles.size());
+    $display("phase 1 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(),
+             tx_end_cycles.size(), done_cycles.size());
     wait_cycles(t * b + 10);
     offer(5);
     wait_cycles(4);
@@ -317,8 +326,12 @@ module tb_link_arq_unit
     peer_frame(header_byte(TYPE_ACK, 0, 0), 0, 1'b1, 1'b0, peer_done);
     wait_done(1, 10);
     if (done_cycles.size() >= 1 && (done_codes[0] != 0 || done_cycles[0] > peer_done + 1)) begin
-      fail($sformatf("first message: status %0d in cycle %0d, ACK decoded in %0d", done_codes[0],
-                     done_cycles[0], peer_done));
+      fail($sformatf(
+           "first message: status %0d in cycle %0d, ACK decoded in %0d",
+           done_codes[0],
+           done_cycles[0],
+           peer_done
+           ));
     end
     wait_cycles(2);
     if (seq !== 1'b1 || sync !== 1'b0) fail("SEQ 1 and SYNC 0 after an acknowledged message");
@@ -326,11 +339,13 @@ module tb_link_arq_unit
     expected[EV_TX_ACKED] = 1;
     expect_events(expected, "acknowledged");
     // 2. NAK then ACK: the repeat starts TURNAROUND bit periods after the
-    $display("phase 2 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(), tx_end_cycles.size(), done_cycles.size());
+    $display("phase 2 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(),
+             tx_end_cycles.size(), done_cycles.size());
     // NAK's last bit (H2 after its last middle edge).
     offer(3);
     while (starts.size() < 2) wait_cycles(1);
-    check_start(1, starts[1].cycle, starts[1].cycle, header_byte(TYPE_DATA, 1, 0), 3, "second message");
+    check_start(1, starts[1].cycle, starts[1].cycle, header_byte(TYPE_DATA, 1, 0), 3,
+                "second message");
     while (tx_end_cycles.size() < 2) wait_cycles(1);
     wait_cycles(t * b);
     peer_frame(header_byte(TYPE_NAK, 1, 0), 0, 1'b1, 1'b0, peer_done);
@@ -347,15 +362,17 @@ module tb_link_arq_unit
     expected[EV_TX_ACKED] = 2;
     expect_events(expected, "NAK");
     // 3. Timeout: the repeat starts ACK_TIMEOUT bit periods after the
-    $display("phase 3 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(), tx_end_cycles.size(), done_cycles.size());
+    $display("phase 3 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(),
+             tx_end_cycles.size(), done_cycles.size());
     // frame ended; an ACK of the other SEQ is ignored.
     offer(1);
     while (tx_end_cycles.size() < 4) wait_cycles(1);
     wait_cycles(t * b);
     peer_frame(header_byte(TYPE_ACK, 1, 0), 0, 1'b1, 1'b0, peer_done);
     while (starts.size() < 5 && cycle < tx_end_cycles[3] + (ack_timeout_q + 4) * b) wait_cycles(1);
-    check_start(4, tx_end_cycles[3] + ack_timeout_q * b - 2, tx_end_cycles[3] + ack_timeout_q * b + 4,
-                header_byte(TYPE_DATA, 0, 0), 1, "attempt after the ACK timeout");
+    check_start(4, tx_end_cycles[3] + ack_timeout_q * b - 2,
+                tx_end_cycles[3] + ack_timeout_q * b + 4, header_byte(TYPE_DATA, 0, 0), 1,
+                "attempt after the ACK timeout");
     while (tx_end_cycles.size() < 5) wait_cycles(1);
     wait_cycles(t * b);
     peer_frame(header_byte(TYPE_ACK, 0, 0), 0, 1'b1, 1'b0, peer_done);
@@ -365,7 +382,8 @@ module tb_link_arq_unit
     expected[EV_TX_ACKED] = 3;
     expect_events(expected, "timeout");
     // 4. Collision: the repeat waits TURNAROUND + BACKOFF idle bit periods.
-    $display("phase 4 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(), tx_end_cycles.size(), done_cycles.size());
+    $display("phase 4 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(),
+             tx_end_cycles.size(), done_cycles.size());
     offer(2);
     tx_collide_next = 1'b1;
     while (tx_end_cycles.size() < 6) wait_cycles(1);
@@ -373,32 +391,37 @@ module tb_link_arq_unit
     while (starts.size() < 7 && cycle < tx_end_cycles[5] + (t + 40) * b) wait_cycles(1);
     begin
       int unsigned backoff = backoff_bits(lfsr, 1, ROLE);
-      check_start(6, tx_end_cycles[5] + (t + backoff) * b - 2, tx_end_cycles[5] + (t + backoff) * b + 4,
-                  header_byte(TYPE_DATA, 1, 0), 2, $sformatf("attempt after a collision (BACKOFF %0d)", backoff));
+      check_start(6, tx_end_cycles[5] + (t + backoff) * b - 2,
+                  tx_end_cycles[5] + (t + backoff) * b + 4, header_byte(TYPE_DATA, 1, 0), 2,
+                  $sformatf("attempt after a collision (BACKOFF %0d)", backoff));
     end
     while (tx_end_cycles.size() < 7) wait_cycles(1);
     wait_cycles(t * b);
     peer_frame(header_byte(TYPE_ACK, 1, 0), 0, 1'b1, 1'b0, peer_done);
     wait_done(4, 10);
-    expected[EV_TX_FRAME] = 7;
-    expected[EV_TX_RETRY] = 3;
-    expected[EV_TX_ACKED] = 4;
+    expected[EV_TX_FRAME]  = 7;
+    expected[EV_TX_RETRY]  = 3;
+    expected[EV_TX_ACKED]  = 4;
     expected[EV_COLLISION] = 1;
     expect_events(expected, "collision");
     // 5. Retries exhausted by timeouts: NO_ACK; SEQ toggles, SYNC set.
-    $display("phase 5 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(), tx_end_cycles.size(), done_cycles.size());
+    $display("phase 5 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(),
+             tx_end_cycles.size(), done_cycles.size());
     offer(4);
     wait_done(5, (1 + retry_limit_q) * (ack_timeout_q + frame_bits(8, 4) + t + 4) * b);
-    if (done_codes.size() >= 5 && done_codes[4] != CODE_NO_ACK) fail($sformatf("status %0d, expected NO_ACK", done_codes[4]));
-    if (starts.size() != 8 + retry_limit_q) fail($sformatf("%0d starts, expected %0d", starts.size(), 8 + retry_limit_q));
+    if (done_codes.size() >= 5 && done_codes[4] != CODE_NO_ACK)
+      fail($sformatf("status %0d, expected NO_ACK", done_codes[4]));
+    if (starts.size() != 8 + retry_limit_q)
+      fail($sformatf("%0d starts, expected %0d", starts.size(), 8 + retry_limit_q));
     wait_cycles(2);
     if (seq !== 1'b1 || sync !== 1'b1) fail("SEQ 1 and SYNC 1 after NO_ACK");
     expected[EV_TX_FRAME] = 8 + retry_limit_q;
     expected[EV_TX_RETRY] = 3 + retry_limit_q;
-    expected[EV_NO_ACK] = 1;
+    expected[EV_NO_ACK]   = 1;
     expect_events(expected, "retries exhausted");
     // 6. Retries exhausted by collisions: COLLISION, back-off window per
-    $display("phase 6 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(), tx_end_cycles.size(), done_cycles.size());
+    $display("phase 6 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(),
+             tx_end_cycles.size(), done_cycles.size());
     // collision of the message (n = 1, 2, ...).
     offer(1);
     for (int n = 1; n <= retry_limit_q + 1; n++) begin
@@ -412,11 +435,13 @@ module tb_link_arq_unit
         longint end_cycle = tx_end_cycles[tx_end_cycles.size()-1];
         while (starts.size() == index && cycle < end_cycle + (t + 40) * b) wait_cycles(1);
         check_start(index, end_cycle + (t + backoff) * b - 2, end_cycle + (t + backoff) * b + 4,
-                    header_byte(TYPE_DATA, 1, 1), 1, $sformatf("collision %0d, BACKOFF %0d", n, backoff));
+                    header_byte(TYPE_DATA, 1, 1), 1, $sformatf(
+                    "collision %0d, BACKOFF %0d", n, backoff));
       end
     end
     wait_done(6, 100);
-    if (done_codes.size() >= 6 && done_codes[5] != CODE_COLLISION) fail($sformatf("status %0d, expected COLLISION", done_codes[5]));
+    if (done_codes.size() >= 6 && done_codes[5] != CODE_COLLISION)
+      fail($sformatf("status %0d, expected COLLISION", done_codes[5]));
     wait_cycles(2);
     if (seq !== 1'b0 || sync !== 1'b1) fail("SEQ 0 and SYNC 1 after COLLISION");
   endtask
@@ -451,14 +476,21 @@ module tb_link_arq_unit
     cases.push_back('{header_byte(TYPE_ACK, 0, 1), 0, 1, 0, 0, 0, 0, -1});
     cases.push_back('{header_byte(TYPE_ACK, 1, 0), 0, 1, 0, 0, 0, 0, -1});
     cases.push_back('{header_byte(TYPE_NAK, 1, 0), 0, 0, 0, 0, 0, 0, -1});
-    cases.push_back('{header_byte(TYPE_DATA, 1, 1), MAX_PAYLOAD, 1, 1, TYPE_ACK, 1, 1, EV_RX_FRAME});
+    cases.push_back('{header_byte(TYPE_DATA, 1, 1), MAX_PAYLOAD, 1, 1, TYPE_ACK, 1, 1, EV_RX_FRAME
+                    });
     cases.push_back('{header_byte(TYPE_DATA, 1, 1), MAX_PAYLOAD, 1, 1, TYPE_ACK, 1, 0, EV_RX_DUP});
     foreach (cases[i]) begin
       int unsigned start_count = starts.size();
       int unsigned commit_count = commit_cycles.size();
       int unsigned ev_before = cases[i].ev >= 0 ? event_counts[cases[i].ev] : 0;
-      string what = $sformatf("case %0d (header %02h length %0d crc_ok %0b claim %0b)", i, cases[i].header,
-                              cases[i].length, cases[i].crc_ok, cases[i].claim);
+      string what = $sformatf(
+          "case %0d (header %02h length %0d crc_ok %0b claim %0b)",
+          i,
+          cases[i].header,
+          cases[i].length,
+          cases[i].crc_ok,
+          cases[i].claim
+      );
       wait_cycles((t + 4) * b);
       peer_frame(cases[i].header, cases[i].length, cases[i].crc_ok, cases[i].claim, peer_done);
       wait_cycles(h2 + t * b + 8);
@@ -475,7 +507,8 @@ module tb_link_arq_unit
       end else if (commit_cycles.size() != commit_count) begin
         fail({what, ": commit"});
       end
-      if (cases[i].ev >= 0 && event_counts[cases[i].ev] != ev_before + 1) fail({what, ": event not counted"});
+      if (cases[i].ev >= 0 && event_counts[cases[i].ev] != ev_before + 1)
+        fail({what, ": event not counted"});
     end
     // A pending answer is dropped when another frame begins first.
     begin
@@ -513,10 +546,12 @@ module tb_link_arq_unit
       // The failure is decided when the line is stuck; its status follows
       // within a few cycles (section 4.1 allows four at the client port).
       if (done_cycles.size() >= 1 && done_cycles[0] > stuck_cycle + 8) begin
-        fail($sformatf("STUCK_LOW status %0d cycles after the line stuck", done_cycles[0] - stuck_cycle));
+        fail($sformatf(
+             "STUCK_LOW status %0d cycles after the line stuck", done_cycles[0] - stuck_cycle));
       end
     end
-    if (done_codes.size() >= 1 && done_codes[0] != CODE_STUCK_LOW) fail($sformatf("status %0d, expected STUCK_LOW", done_codes[0]));
+    if (done_codes.size() >= 1 && done_codes[0] != CODE_STUCK_LOW)
+      fail($sformatf("status %0d, expected STUCK_LOW", done_codes[0]));
     wait_cycles(2);
     if (seq !== 1'b1 || sync !== 1'b1) fail("SEQ 1 and SYNC 1 after STUCK_LOW");
     // A message offered while the line is stuck fails too (section 9.2).
@@ -525,10 +560,14 @@ module tb_link_arq_unit
       offer(2);
       wait_done(2, 4000);
       if (done_cycles.size() >= 2 && done_cycles[1] > offer_cycle + 8) begin
-        fail($sformatf("STUCK_LOW status %0d cycles after a message offered while stuck", done_cycles[1] - offer_cycle));
+        fail($sformatf(
+             "STUCK_LOW status %0d cycles after a message offered while stuck",
+             done_cycles[1] - offer_cycle
+             ));
       end
     end
-    if (done_codes.size() >= 2 && done_codes[1] != CODE_STUCK_LOW) fail($sformatf("status %0d, expected STUCK_LOW", done_codes[1]));
+    if (done_codes.size() >= 2 && done_codes[1] != CODE_STUCK_LOW)
+      fail($sformatf("status %0d, expected STUCK_LOW", done_codes[1]));
     if (starts.size() != 1) fail("a frame started while the line is stuck");
     stuck = 1'b0;
     // Stuck while waiting for the ACK: STUCK_LOW.
@@ -538,7 +577,8 @@ module tb_link_arq_unit
     wait_cycles(10);
     stuck = 1'b1;
     wait_done(3, 10);
-    if (done_codes.size() >= 3 && done_codes[2] != CODE_STUCK_LOW) fail($sformatf("status %0d, expected STUCK_LOW", done_codes[2]));
+    if (done_codes.size() >= 3 && done_codes[2] != CODE_STUCK_LOW)
+      fail($sformatf("status %0d, expected STUCK_LOW", done_codes[2]));
     stuck = 1'b0;
     // Disable while sending: stop, DISABLED, SEQ 0 SYNC 1.
     wait_cycles((t + 2) * b);
@@ -547,12 +587,14 @@ module tb_link_arq_unit
     wait_cycles(50);
     en = 1'b0;
     wait_done(4, 10);
-    if (done_codes.size() >= 4 && done_codes[3] != CODE_DISABLED) fail($sformatf("status %0d, expected DISABLED", done_codes[3]));
+    if (done_codes.size() >= 4 && done_codes[3] != CODE_DISABLED)
+      fail($sformatf("status %0d, expected DISABLED", done_codes[3]));
     if (seq !== 1'b0 || sync !== 1'b1) fail("SEQ 0 and SYNC 1 after disable");
     // A message offered while disabled ends DISABLED.
     offer(1);
     wait_done(5, 20);
-    if (done_codes.size() >= 5 && done_codes[4] != CODE_DISABLED) fail($sformatf("status %0d, expected DISABLED", done_codes[4]));
+    if (done_codes.size() >= 5 && done_codes[4] != CODE_DISABLED)
+      fail($sformatf("status %0d, expected DISABLED", done_codes[4]));
     if (starts.size() != 3) fail("a frame started while disabled");
     // Pending answer dropped by disable.
     en = 1'b1;

@@ -19,19 +19,19 @@ module tb_link_rx_unit
   logic          clk = 1'b0;
   logic          rst_ni = 1'b0;
   logic          en = 1'b0;
-  logic   [15:0] bit_cycles_q = 16'd16;
+  logic [  15:0] bit_cycles_q = 16'd16;
   logic          level = 1'b1;
   logic          edge_pulse = 1'b0;
   logic          tx_busy = 1'b0;
   logic          active;
   logic          start;
   logic          done;
-  logic   [17:0] info;
+  logic [  17:0] info;
   logic          wr;
   logic [AW-1:0] wr_idx;
-  logic   [ 7:0] wr_data;
-  logic   [ 4:0] evt;
-  logic   [17:0] baud;
+  logic [   7:0] wr_data;
+  logic [   4:0] evt;
+  logic [  17:0] baud;
 
   puf_link_rx #(
       .MAX_PAYLOAD(MAX_PAYLOAD)
@@ -153,7 +153,8 @@ module tb_link_rx_unit
   endfunction
 
   // One input cycle: level f and the edge flag; returns the expected outputs.
-  function automatic m_out_t m_step(input bit f, input bit is_edge, input bit busy, input bit enabled);
+  function automatic m_out_t m_step(input bit f, input bit is_edge, input bit busy,
+                                    input bit enabled);
     m_out_t out;
     int unsigned interval;
     out = '{default: 0};
@@ -164,14 +165,14 @@ module tb_link_rx_unit
     end
     if (busy) begin
       m_hunt();
-      m_ivl = IVL_MAX;
+      m_ivl   = IVL_MAX;
       m_level = f;
       return out;
     end
     if (m_ivl < IVL_MAX) m_ivl++;
     if (m_since_change < 100) m_since_change++;
     interval = m_ivl;
-    m_level = f;
+    m_level  = f;
     if (is_edge) begin
       m_ivl = 0;
       case (m_state)
@@ -193,7 +194,7 @@ module tb_link_rx_unit
         M_D1: begin
           if (m_class(interval) == 3 && f == 1'b1) begin
             m_state = M_DATA;
-            m_mid = 1'b1;
+            m_mid   = 1'b1;
             m_bits.delete();
             m_bytes.delete();
             m_crc = 16'hFFFF;
@@ -309,7 +310,9 @@ module tb_link_rx_unit
     for (int k = 1; k <= slots.size(); k++) begin
       position += (k % 2 == 1) ? h1 : h2;
       if (k == slots.size() || slots[k] != current) begin
-        int edge_at = int'(position) + (jitter == 0 ? 0 : int'(rand_below(2 * jitter + 1)) - int'(jitter));
+        int edge_at = int'(position) + (jitter == 0 ? 0 : int'(rand_below(
+            2 * jitter + 1
+        )) - int'(jitter));
         if (edge_at <= last_edge) edge_at = last_edge + 1;
         segments.push_back('{level: current, cycles: edge_at - last_edge});
         last_edge = edge_at;
@@ -349,7 +352,7 @@ module tb_link_rx_unit
   endtask
 
   typedef struct {
-    longint cycle;
+    longint   cycle;
     bit [4:0] bits;
   } event_t;
   event_t expected_events[$];
@@ -364,7 +367,13 @@ module tb_link_rx_unit
     end
     if (wr !== expected.wr) fail($sformatf("write %0b, model %0b", wr, expected.wr));
     if (expected.wr && wr === 1'b1 && (wr_idx !== AW'(expected.wr_idx) || wr_data !== expected.wr_data)) begin
-      fail($sformatf("write [%0d] = %02h, model [%0d] = %02h", wr_idx, wr_data, expected.wr_idx, expected.wr_data));
+      fail($sformatf(
+           "write [%0d] = %02h, model [%0d] = %02h",
+           wr_idx,
+           wr_data,
+           expected.wr_idx,
+           expected.wr_data
+           ));
     end
     // Error events: the same sequence, each within a cycle of the model's
     // (an end decided by the interval counter, not by an edge, may be
@@ -375,16 +384,25 @@ module tb_link_rx_unit
       event_t want = expected_events.pop_front();
       event_t got = dut_events.pop_front();
       if (want.bits != got.bits || got.cycle > want.cycle + 1 || want.cycle > got.cycle + 1) begin
-        fail($sformatf("event %05b (violation cut length crc format) in cycle %0d, model %05b in cycle %0d",
-                       got.bits, got.cycle, want.bits, want.cycle));
+        fail($sformatf(
+             "event %05b (violation cut length crc format) in cycle %0d, model %05b in cycle %0d",
+             got.bits,
+             got.cycle,
+             want.bits,
+             want.cycle
+             ));
       end
     end
     if (expected_events.size() != 0 && expected_events[0].cycle + 1 < cycle) begin
-      fail($sformatf("model event %05b in cycle %0d missing", expected_events[0].bits, expected_events[0].cycle));
+      fail(
+          $sformatf(
+          "model event %05b in cycle %0d missing", expected_events[0].bits, expected_events[0].cycle
+          ));
       void'(expected_events.pop_front());
     end
     if (dut_events.size() != 0 && dut_events[0].cycle + 1 < cycle) begin
-      fail($sformatf("event %05b in cycle %0d not in the model", dut_events[0].bits, dut_events[0].cycle));
+      fail($sformatf(
+           "event %05b in cycle %0d not in the model", dut_events[0].bits, dut_events[0].cycle));
       void'(dut_events.pop_front());
     end
     // Active (PRE, D1, DATA): the model's state after the last input, when
@@ -412,7 +430,11 @@ module tb_link_rx_unit
       real ratio;
       bit_cycles_q = periods[p];
       ratio = 1.0 + (real'(rand_below(21)) - 10.0) / 100.0;
-      for (int length = 0; length <= MAX_PAYLOAD + 1 && length <= 255; length += (p == 0 || length < 2 || length >= MAX_PAYLOAD - 1) ? 1 : 11) begin
+      for (
+          int length = 0;
+          length <= MAX_PAYLOAD + 1 && length <= 255;
+          length += (p == 0 || length < 2 || length >= MAX_PAYLOAD - 1) ? 1 : 11
+      ) begin
         bytes_t frame = data_frame(length);
         real h1 = real'(bit_cycles_q / 2) / ratio;
         real h2 = real'(bit_cycles_q - bit_cycles_q / 2) / ratio;
@@ -439,7 +461,8 @@ module tb_link_rx_unit
         frames.push_back(bad);
         foreach (frames[i]) begin
           add_idle(20 + rand_below(50));
-          add_frame(frames[i], 8, real'(bit_cycles_q / 2), real'(bit_cycles_q - bit_cycles_q / 2), 0);
+          add_frame(frames[i], 8, real'(bit_cycles_q / 2), real'(bit_cycles_q - bit_cycles_q / 2),
+                    0);
           add_idle(3 * bit_cycles_q);
         end
       end
@@ -487,7 +510,8 @@ module tb_link_rx_unit
       add_frame(frame, 8, 16.0, 16.0, 0);
       total = segments.size();
       // Drop the frame's tail after a random segment.
-      for (int unsigned i = 0; i < 10 + rand_below(60) && segments.size() > total - 80; i++) void'(segments.pop_back());
+      for (int unsigned i = 0; i < 10 + rand_below(60) && segments.size() > total - 80; i++)
+      void'(segments.pop_back());
       if (k % 2 == 0) segments.push_back('{level: 1'b0, cycles: 200});
       add_idle(200);
     end
@@ -501,10 +525,10 @@ module tb_link_rx_unit
       run_length = 0;
       foreach (segments[i]) run_length += segments[i].cycles;
       busy_from = 40 + rand_below(run_length - 140);
-      busy_to = busy_from + 1 + rand_below(300);
+      busy_to   = busy_from + 1 + rand_below(300);
       play();
       busy_from = 0;
-      busy_to = 0;
+      busy_to   = 0;
     end
     // Disabled: nothing decoded; enabled again, whole frames.
     en = 1'b0;
@@ -535,8 +559,8 @@ module tb_link_rx_unit
     case (test_name)
       "frames": test_frames();
       "jitter": test_jitter();
-      "edges": test_edges();
-      default: fail($sformatf("unknown test %s", test_name));
+      "edges":  test_edges();
+      default:  fail($sformatf("unknown test %s", test_name));
     endcase
     if (errors != 0) begin
       $display("TEST FAILED %s: %0d errors", test_name, errors);

@@ -14,50 +14,50 @@ module tb_link_tx_unit
   localparam int AW = MAX_PAYLOAD <= 2 ? 1 : $clog2(MAX_PAYLOAD);
   localparam int READBACK_DELAY = 5;  // 3 + FILTER with FILTER 2
 
-  logic          clk = 1'b0;
-  logic          rst_ni = 1'b0;
-  longint        cycle_q = 0;
+  logic            clk = 1'b0;
+  logic            rst_ni = 1'b0;
+  longint          cycle_q = 0;
 
-  logic          en = 1'b0;
-  logic   [15:0] bit_cycles_q = 16'd16;
-  logic   [ 7:0] preamble_q = 8'd8;
-  logic          open_drain = 1'b1;
-  logic          line_level;
-  logic          start = 1'b0;
-  logic   [ 7:0] hdr = '0;
-  logic   [ 7:0] len = '0;
-  logic          stop = 1'b0;
-  logic   [ 7:0] rd_data = '0;
-  logic          rd;
-  logic [AW-1:0] rd_idx;
-  logic          link_tx;
-  logic          link_oe;
-  logic          busy;
-  logic          done;
-  logic          collision;
+  logic            en = 1'b0;
+  logic   [  15:0] bit_cycles_q = 16'd16;
+  logic   [   7:0] preamble_q = 8'd8;
+  logic            open_drain = 1'b1;
+  logic            line_level;
+  logic            start = 1'b0;
+  logic   [   7:0] hdr = '0;
+  logic   [   7:0] len = '0;
+  logic            stop = 1'b0;
+  logic   [   7:0] rd_data = '0;
+  logic            rd;
+  logic   [AW-1:0] rd_idx;
+  logic            link_tx;
+  logic            link_oe;
+  logic            busy;
+  logic            done;
+  logic            collision;
 
   puf_link_tx #(
       .MAX_PAYLOAD(MAX_PAYLOAD)
   ) u_dut (
-      .clk_i               (clk),
-      .rst_ni              (rst_ni),
-      .csr_tx_en_i         (en),
-      .csr_tx_bit_cycles_i (bit_cycles_q),
-      .csr_tx_preamble_i   (preamble_q),
-      .csr_tx_open_drain_i (open_drain),
-      .line_all_level_i    (line_level),
-      .arq_tx_start_i      (start),
-      .arq_tx_hdr_i        (hdr),
-      .arq_tx_len_i        (len),
-      .arq_tx_stop_i       (stop),
-      .txb_tx_rd_data_i    (rd_data),
-      .tx_txb_rd_o         (rd),
-      .tx_txb_rd_idx_o     (rd_idx),
-      .link_tx_o           (link_tx),
-      .link_oe_o           (link_oe),
-      .tx_all_busy_o       (busy),
-      .tx_arq_done_o       (done),
-      .tx_arq_collision_o  (collision)
+      .clk_i              (clk),
+      .rst_ni             (rst_ni),
+      .csr_tx_en_i        (en),
+      .csr_tx_bit_cycles_i(bit_cycles_q),
+      .csr_tx_preamble_i  (preamble_q),
+      .csr_tx_open_drain_i(open_drain),
+      .line_all_level_i   (line_level),
+      .arq_tx_start_i     (start),
+      .arq_tx_hdr_i       (hdr),
+      .arq_tx_len_i       (len),
+      .arq_tx_stop_i      (stop),
+      .txb_tx_rd_data_i   (rd_data),
+      .tx_txb_rd_o        (rd),
+      .tx_txb_rd_idx_o    (rd_idx),
+      .link_tx_o          (link_tx),
+      .link_oe_o          (link_oe),
+      .tx_all_busy_o      (busy),
+      .tx_arq_done_o      (done),
+      .tx_arq_collision_o (collision)
   );
 
   always #1.25 clk = ~clk;
@@ -109,8 +109,17 @@ module tb_link_tx_unit
 
   always @(posedge clk) begin
     if (rst_ni) begin
-      if ($isunknown(link_oe) || $isunknown(link_tx) || $isunknown(busy) || $isunknown(done)
-          || $isunknown(collision)) begin
+      if ($isunknown(
+              link_oe
+          ) || $isunknown(
+              link_tx
+          ) || $isunknown(
+              busy
+          ) || $isunknown(
+              done
+          ) || $isunknown(
+              collision
+          )) begin
         fail("output unknown");
       end
       if (link_oe !== 1'b1 && link_tx !== 1'b0) fail("link_tx_o high with link_oe_o low");
@@ -139,13 +148,13 @@ module tb_link_tx_unit
   // until done or collision and three more (or max_cycles). The read-back
   // is inverted in cycle invert_cycle (none if 0); a stop pulse is given in
   // cycle stop_cycle (none if 0).
-  task automatic run_cycles(input byte unsigned header, input bytes_t payload, input int invert_cycle,
-                            input int stop_cycle, input int max_cycles);
+  task automatic run_cycles(input byte unsigned header, input bytes_t payload,
+                            input int invert_cycle, input int stop_cycle, input int max_cycles);
     int after_end = -1;
     foreach (payload[i]) ram[i] = payload[i];
     #0.1;
-    hdr = header;
-    len = payload.size();
+    hdr   = header;
+    len   = payload.size();
     start = 1'b1;
     level_q.delete();
     oe_q.delete();
@@ -160,7 +169,7 @@ module tb_link_tx_unit
     start = 1'b0;
     for (int k = 1; k <= max_cycles; k++) begin
       invert = k == invert_cycle;
-      stop = k == stop_cycle;
+      stop   = k == stop_cycle;
       level_q.push_back(wire_level);
       oe_q.push_back(link_oe);
       busy_q.push_back(busy);
@@ -175,7 +184,7 @@ module tb_link_tx_unit
       #0.1;
     end
     invert = 1'b0;
-    stop = 1'b0;
+    stop   = 1'b0;
   endtask
 
   // The recorded levels against the expected slots for `count` slots (all
@@ -193,8 +202,15 @@ module tb_link_tx_unit
           return;
         end
         if (level_q[position] != slots[k] || (!open_drain && oe_q[position] != 1'b1)) begin
-          fail($sformatf("%s: slot %0d cycle %0d drives %0b (oe %0b), expected %0b", what, k, j,
-                         level_q[position], oe_q[position], slots[k]));
+          fail($sformatf(
+               "%s: slot %0d cycle %0d drives %0b (oe %0b), expected %0b",
+               what,
+               k,
+               j,
+               level_q[position],
+               oe_q[position],
+               slots[k]
+               ));
           return;
         end
         if (busy_q[position] != 1'b1) begin
@@ -242,7 +258,7 @@ module tb_link_tx_unit
   // Every length, headers of each type, several bit periods and preambles,
   // both output modes.
   task automatic test_frames();
-    int unsigned periods[5] = '{16, 17, 33, 64, 16};
+    int unsigned periods  [5] = '{16, 17, 33, 64, 16};
     int unsigned preambles[5] = '{8, 9, 8, 12, 255};
     foreach (periods[p]) begin
       // Settings change only while disabled, as CTRL.EN = 0 guarantees.
@@ -253,10 +269,19 @@ module tb_link_tx_unit
       preamble_q = preambles[p];
       open_drain = p % 2 == 0;
       en = 1'b1;
-      for (int length = 0; length <= MAX_PAYLOAD; length += (p == 0 || length < 2 || length > MAX_PAYLOAD - 2) ? 1 : 9) begin
+      for (
+          int length = 0;
+          length <= MAX_PAYLOAD;
+          length += (p == 0 || length < 2 || length > MAX_PAYLOAD - 2) ? 1 : 9
+      ) begin
         byte unsigned header = header_byte(1 + rand_below(3), rand_below(2), rand_below(2));
-        run_frame(header, random_bytes(length), $sformatf("BIT_CYCLES %0d PREAMBLE %0d OD %0b length %0d",
-                                                           bit_cycles_q, preamble_q, open_drain, length));
+        run_frame(header, random_bytes(length), $sformatf(
+                  "BIT_CYCLES %0d PREAMBLE %0d OD %0b length %0d",
+                  bit_cycles_q,
+                  preamble_q,
+                  open_drain,
+                  length
+                  ));
         repeat (rand_below(4)) @(posedge clk);
       end
     end
@@ -289,8 +314,14 @@ module tb_link_tx_unit
       int frame_cycles = frame_bits(preamble_q, payload.size()) * bit_cycles_q;
       string what;
       set_open_drain(k % 2);
-      what = $sformatf("mismatch in cycle %0d of slot %0d of %0d (%s cycle, OD %0b)", target, slot,
-                       slots.size(), in_last ? "last" : "inner", open_drain);
+      what = $sformatf(
+          "mismatch in cycle %0d of slot %0d of %0d (%s cycle, OD %0b)",
+          target,
+          slot,
+          slots.size(),
+          in_last ? "last" : "inner",
+          open_drain
+      );
       run_cycles(header_byte(1, 0, 1), payload, target, 0, frame_cycles + 10);
       if (in_last) begin
         if (collision_cycle < 0) fail({what, ": no collision"});
