@@ -66,9 +66,20 @@ lint-doc:
 # Controller: C model self-test and measurements, galois check of the test
 # polynomials, NumPy cross-check of the C model; health monitor and key
 # generator: their models' self-tests and the key generator's Python
-# cross-check; then every bench (unit and top level of every block).
-# Each step runs even when an earlier one failed; the target fails if any did.
+# cross-check (model-test); then every bench (unit and top level of every
+# block), each variant built once with coverage instrumentation, the data
+# files kept for make coverage. Each step runs even when another one failed;
+# the target fails if any did.
+# The model steps run beside the benches (their log follows the benches').
 test:
+	rc=0; mkdir -p build; \
+	$(MAKE) --no-print-directory model-test >build/model-test.log 2>&1 & model=$$!; \
+	python3 tests/run_benches.py $(BENCH) || rc=1; \
+	wait $$model || rc=1; \
+	cat build/model-test.log; \
+	exit $$rc
+
+model-test:
 	rc=0; \
 	$(MAKE) -C tests/model test || rc=1; \
 	python3 tests/model/py/check_polys.py || rc=1; \
@@ -76,16 +87,7 @@ test:
 	$(MAKE) -C tests/model/health test || rc=1; \
 	$(MAKE) -C tests/model/keygen test || rc=1; \
 	python3 tests/model/keygen/py/cross_check.py || rc=1; \
-	python3 tests/run_benches.py $(BENCH) || rc=1; \
 	exit $$rc
-
-model-test:
-	$(MAKE) -C tests/model test
-	python3 tests/model/py/check_polys.py
-	python3 tests/model/py/cross_check.py
-	$(MAKE) -C tests/model/health test
-	$(MAKE) -C tests/model/keygen test
-	python3 tests/model/keygen/py/cross_check.py
 
 # OpenROAD flow on ASAP7 (outside CI): results, logs and reports in build/pnr.
 pnr:
@@ -111,14 +113,18 @@ pnr-report-keygen:
 pnr-report:
 	python3 flow/pnr_report.py build/pnr
 
-# After make pnr: the synthesized and the routed netlist, each started from
-# unknown flop values in Icarus (every control output known after reset) and
-# run in Verilator through the top bench's main-path runs against the C model.
+# Every block's synthesized netlist (from its make pnr-* folder, or else the
+# OpenROAD flow's synth step in build/gate/<block>/synth; the routed netlist
+# too when a layout run left one): flop structure, reset from unknown flop
+# values in Icarus (every flop with a reset known, outputs, ID read), two
+# reset probes on copies, and the block's top bench runs in Verilator against
+# its model (tests/tb/gate/<block>/gate_runs.txt). Outside CI.
 gate:
-	python3 tests/tb/gate/run_gate.py build/pnr
+	python3 tests/tb/gate/run_gate.py $(GATE_ARGS)
 
-# Line and branch coverage of rtl/*.sv and the test plan's cover points over
-# every unit and top-level bench run of the controller (build/cov).
+# Line, branch, expression and FSM coverage of each block's RTL and its test
+# plan's cover points over the block's bench runs: merges the data files of
+# make test, builds and runs only what is missing or out of date (build/cov).
 coverage:
 	python3 tests/run_coverage.py
 
