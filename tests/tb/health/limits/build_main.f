@@ -6,6 +6,7 @@ tests/tb/top/tb_top_pkg.sv
 tests/tb/top/tb_wb_master.sv
 tests/tb/health/common/tb_health_pkg.sv
 tests/tb/health/common/tb_health_check.sv
+tests/tb/health/common/tb_health_env.sv
 tests/tb/health/limits/tb_health_limits.sv
 tests/model/health/health_model.c
 tests/model/health/health_dpi.c

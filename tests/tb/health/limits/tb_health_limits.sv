@@ -17,20 +17,9 @@ module tb_health_limits;
   );
   import "DPI-C" function int hm_dpi_counts_pending(input chandle h);
 
-  logic          clk = 1'b0;
+  logic          clk;
+  longint        cycle_q;
   logic          rst_ni = 1'b0;
-  longint        cycle_q = 0;
-
-  logic          wb_cyc;
-  logic          wb_stb;
-  logic          wb_we;
-  logic   [11:0] wb_adr;
-  logic   [31:0] wb_dat_m2s;
-  logic   [ 3:0] wb_sel;
-  logic   [31:0] wb_dat_s2m;
-  logic          wb_ack;
-  logic          wb_err;
-  logic          wb_stall;
   logic          irq;
   logic          resp_valid = 1'b0;
   logic          resp_ready = 1'b0;
@@ -42,20 +31,13 @@ module tb_health_limits;
   logic          alarm;
   logic          healthy;
 
-  puf_health u_dut (
-      .clk_i         (clk),
+  // The monitor, bus master, scoreboard, clock, failure report and
+  // stimulus generator (tests/tb/health/common/tb_health_env.sv).
+  tb_health_env #(
+      .DefaultTest    (""),
+      .WatchdogDefault(4_000_000)
+  ) u_env (
       .rst_ni        (rst_ni),
-      .wb_cyc_i      (wb_cyc),
-      .wb_stb_i      (wb_stb),
-      .wb_we_i       (wb_we),
-      .wb_adr_i      (wb_adr[7:0]),
-      .wb_dat_i      (wb_dat_m2s),
-      .wb_sel_i      (wb_sel),
-      .wb_dat_o      (wb_dat_s2m),
-      .wb_ack_o      (wb_ack),
-      .wb_err_o      (wb_err),
-      .wb_stall_o    (wb_stall),
-      .irq_o         (irq),
       .resp_valid_i  (resp_valid),
       .resp_ready_i  (resp_ready),
       .resp_data_i   (resp_data),
@@ -63,88 +45,12 @@ module tb_health_limits;
       .evt_valid_i   (evt_valid),
       .evt_reliable_i(evt_reliable),
       .evt_stage2_i  (evt_stage2),
-      .alarm_o       (alarm),
-      .healthy_o     (healthy)
-  );
-
-  tb_wb_master u_wb (
-      .clk_i     (clk),
-      .rst_ni    (rst_ni),
-      .cycle_i   (cycle_q),
-      .wb_cyc_o  (wb_cyc),
-      .wb_stb_o  (wb_stb),
-      .wb_we_o   (wb_we),
-      .wb_adr_o  (wb_adr),
-      .wb_dat_o  (wb_dat_m2s),
-      .wb_sel_o  (wb_sel),
-      .wb_dat_i  (wb_dat_s2m),
-      .wb_ack_i  (wb_ack),
-      .wb_err_i  (wb_err),
-      .wb_stall_i(wb_stall)
-  );
-
-  tb_health_check u_check (
-      .clk_i         (clk),
-      .rst_ni        (rst_ni),
-      .cycle_i       (cycle_q),
-      .wb_cyc_i      (wb_cyc),
-      .wb_stb_i      (wb_stb),
-      .wb_we_i       (wb_we),
-      .wb_adr_i      (wb_adr[7:0]),
-      .wb_dat_i      (wb_dat_m2s),
-      .wb_sel_i      (wb_sel),
-      .wb_dat_o      (wb_dat_s2m),
-      .wb_ack_o      (wb_ack),
-      .wb_err_o      (wb_err),
-      .wb_stall_o    (wb_stall),
+      .clk_o         (clk),
+      .cycle_o       (cycle_q),
       .irq_o         (irq),
-      .resp_valid_i  (resp_valid),
-      .resp_ready_i  (resp_ready),
-      .resp_data_i   (resp_data),
-      .resp_last_i   (resp_last),
-      .evt_valid_i   (evt_valid),
-      .evt_reliable_i(evt_reliable),
-      .evt_stage2_i  (evt_stage2),
       .alarm_o       (alarm),
       .healthy_o     (healthy)
   );
-
-  always #(CLK_PERIOD_NS / 2.0) clk = ~clk;
-
-  // Edge index: read at a rising edge it is the number of that edge; read
-  // just after the edge it is one more.
-  always @(posedge clk) cycle_q <= cycle_q + 1;
-
-  // ---------------------------------------------------------------------------
-  // Failure reporting, watchdog, PRNG
-  // ---------------------------------------------------------------------------
-
-  longint watchdog_cycles = 4_000_000;
-  string test_name = "";
-  longint unsigned stim_rng = 64'd1;
-  int unsigned seed = 1;
-
-  function automatic void fail(string msg);
-    $display("TEST FAILED %s: %s (cycle %0d)", test_name, msg, cycle_q);
-    $fatal(1, "test failed");
-  endfunction
-
-  always @(posedge clk) begin
-    if (cycle_q > watchdog_cycles) fail("watchdog: simulation ran too long");
-  end
-
-  function automatic longint unsigned rand64();
-    return splitmix_next(stim_rng);
-  endfunction
-
-  function automatic int unsigned rand_below(int unsigned limit);
-    if (limit == 0) return 0;
-    return int'((rand64() >> 8) % longint'(limit));
-  endfunction
-
-  function automatic bit [31:0] rand32();
-    return 32'(rand64() >> 16);
-  endfunction
 
   // The edge that has just passed, read after the design has updated.
   function automatic longint edge_now();
@@ -345,20 +251,20 @@ module tb_health_limits;
     forever begin
       wait (srv_req != srv_ack);
       if (srv_op == OP_WRITE) begin
-        u_wb.write(12'(srv_adr), srv_data, 4'hF, srv_rsp);
-        if (srv_rsp.err) fail($sformatf("write %h to %h answered ERR", srv_data, srv_adr));
+        u_env.u_wb.write(12'(srv_adr), srv_data, 4'hF, srv_rsp);
+        if (srv_rsp.err) u_env.fail($sformatf("write %h to %h answered ERR", srv_data, srv_adr));
       end else begin
-        u_wb.read(12'(srv_adr), srv_rsp);
-        if (srv_rsp.err) fail($sformatf("read of %h answered ERR", srv_adr));
+        u_env.u_wb.read(12'(srv_adr), srv_rsp);
+        if (srv_rsp.err) u_env.fail($sformatf("read of %h answered ERR", srv_adr));
         if (srv_op == OP_EXPECT && (srv_rsp.data & srv_mask) !== (srv_data & srv_mask)) begin
-          fail($sformatf(
-               "%s: read %h from %h, expected %h in the bits %h",
-               srv_what,
-               srv_rsp.data,
-               srv_adr,
-               srv_data,
-               srv_mask
-               ));
+          u_env.fail($sformatf(
+                     "%s: read %h from %h, expected %h in the bits %h",
+                     srv_what,
+                     srv_rsp.data,
+                     srv_adr,
+                     srv_data,
+                     srv_mask
+                     ));
         end
       end
       srv_ack++;
@@ -447,7 +353,7 @@ module tb_health_limits;
     #(real'(offset_ps) / 1000.0);
     rst_ni = 1'b0;
     #0.001;
-    if (alarm !== 1'b0 || healthy !== 1'b0 || irq !== 1'b0) fail("outputs not low in reset");
+    if (alarm !== 1'b0 || healthy !== 1'b0 || irq !== 1'b0) u_env.fail("outputs not low in reset");
     word_q.delete();
     evt_q.delete();
     repeat (3) @(posedge clk);
@@ -464,7 +370,7 @@ module tb_health_limits;
 
   function automatic void random_group(input int unsigned len, output bit [31:0] data[$]);
     data.delete();
-    repeat (len) data.push_back(rand32());
+    repeat (len) data.push_back(u_env.rand32());
   endfunction
 
   function automatic void group_words(input bit [31:0] data[$], output word_t words[$]);
@@ -478,7 +384,7 @@ module tb_health_limits;
     bits.delete();
     for (int unsigned i = 0; i < total; i++) bits.push_back(i < ones);
     for (int i = int'(total) - 1; i > 0; i--) begin
-      int unsigned j = rand_below(i + 1);
+      int unsigned j = u_env.rand_below(i + 1);
       bit tmp = bits[i];
       bits[i] = bits[j];
       bits[j] = tmp;
@@ -505,25 +411,26 @@ module tb_health_limits;
   task automatic preload_counts(input bit [31:0] words, input bit [31:0] groups,
                                 input bit [31:0] evals);
     if (word_q.size() != 0 || evt_q.size() != 0 || resp_valid || evt_valid) begin
-      fail("bench: traffic in flight at a counter preload");
+      u_env.fail("bench: traffic in flight at a counter preload");
     end
     @(negedge clk);
-    if (hm_dpi_counts_pending(u_check.model_h) != 0) fail("bench: counter update due at a preload");
-    $assertoff(0, u_dut.u_tap.u_tap_chk);
+    if (hm_dpi_counts_pending(u_env.u_check.model_h) != 0)
+      u_env.fail("bench: counter update due at a preload");
+    $assertoff(0, u_env.u_dut.u_tap.u_tap_chk);
     preload_words  = words;
     preload_groups = groups;
     preload_evals  = evals;
-    force u_dut.u_tap.tap_words_q = preload_words;
-    force u_dut.u_tap.tap_groups_q = preload_groups;
-    force u_dut.u_tap.tap_evals_q = preload_evals;
-    hm_dpi_preload_counts(u_check.model_h, int'(words), int'(groups), int'(evals));
+    force u_env.u_dut.u_tap.tap_words_q = preload_words;
+    force u_env.u_dut.u_tap.tap_groups_q = preload_groups;
+    force u_env.u_dut.u_tap.tap_evals_q = preload_evals;
+    hm_dpi_preload_counts(u_env.u_check.model_h, int'(words), int'(groups), int'(evals));
     #0.1;
-    release u_dut.u_tap.tap_words_q;
-    release u_dut.u_tap.tap_groups_q;
-    release u_dut.u_tap.tap_evals_q;
+    release u_env.u_dut.u_tap.tap_words_q;
+    release u_env.u_dut.u_tap.tap_groups_q;
+    release u_env.u_dut.u_tap.tap_evals_q;
     repeat (2) @(posedge clk);
     #0.1;
-    $asserton(0, u_dut.u_tap.u_tap_chk);
+    $asserton(0, u_env.u_dut.u_tap.u_tap_chk);
   endtask
 
   task automatic expect_counts(input bit [31:0] words, input bit [31:0] groups,
@@ -539,8 +446,8 @@ module tb_health_limits;
   task automatic step_traffic(input bit last);
     word_t  words[$];
     event_t evs  [$];
-    words = '{'{data: rand32(), last: last, gap: 0}};
-    evs   = '{'{reliable: rand_below(2) == 1, stage2: rand_below(2) == 1, gap: 0}};
+    words = '{'{data: u_env.rand32(), last: last, gap: 0}};
+    evs   = '{'{reliable: u_env.rand_below(2) == 1, stage2: u_env.rand_below(2) == 1, gap: 0}};
     queue_events(evs);
     send_words(words);
   endtask
@@ -580,10 +487,11 @@ module tb_health_limits;
     ready_mode = READY_STRETCH;
     words.delete();
     repeat (600)
-      words.push_back('{data: rand32(), last: rand_below(3) == 0, gap: rand_below(2)});
+      words.push_back('{data: u_env.rand32(), last: u_env.rand_below(3) == 0,
+                      gap: u_env.rand_below(2)});
     repeat (900)
-      evs.push_back('{reliable: rand_below(2) == 1, stage2: rand_below(2) == 1,
-                    gap: rand_below(2)});
+      evs.push_back('{reliable: u_env.rand_below(2) == 1, stage2: u_env.rand_below(2) == 1,
+                    gap: u_env.rand_below(2)});
     queue_events(evs);
     send_words(words);
     ready_mode = READY_ALWAYS;
@@ -593,8 +501,9 @@ module tb_health_limits;
     // apply, so each counter ends at the number of transfers at edges >= E.
     words.delete();
     evs.delete();
-    for (int i = 0; i < 200; i++) words.push_back('{data: rand32(), last: i % 3 == 1, gap: 0});
-    repeat (200) evs.push_back('{reliable: 1'b1, stage2: rand_below(2) == 1, gap: 0});
+    for (int i = 0; i < 200; i++)
+      words.push_back('{data: u_env.rand32(), last: i % 3 == 1, gap: 0});
+    repeat (200) evs.push_back('{reliable: 1'b1, stage2: u_env.rand_below(2) == 1, gap: 0});
     base_w = xfer_edge_q.size();
     base_e = evt_edge_q.size();
     queue_words(words);
@@ -615,7 +524,7 @@ module tb_health_limits;
       if (evt_edge_q[i] >= clear_edge) exp_evals++;
     end
     if (exp_words == 0 || exp_words == 200 || exp_evals == 0 || exp_evals == 200) begin
-      fail("bench: the CLEAR did not land while words and events passed");
+      u_env.fail("bench: the CLEAR did not land while words and events passed");
     end
     expect_counts(32'(exp_words), 32'(exp_groups), 32'(exp_evals), "CLEAR from saturation");
     // Saturation at the limit while the counters take one word or event
@@ -624,12 +533,13 @@ module tb_health_limits;
     preload_counts(32'hFFFF_FFF0, 32'hFFFF_FFFB, 32'hFFFF_FFE0);
     words.delete();
     evs.delete();
-    for (int i = 0; i < 64; i++) words.push_back('{data: rand32(), last: i % 4 == 3, gap: 0});
+    for (int i = 0; i < 64; i++)
+      words.push_back('{data: u_env.rand32(), last: i % 4 == 3, gap: 0});
     repeat (64) evs.push_back('{reliable: 1'b0, stage2: 1'b1, gap: 0});
     queue_events(evs);
     send_words(words);
     expect_counts(32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, "saturated at full rate");
-    apply_reset(1000 + rand_below(1000));
+    apply_reset(1000 + u_env.rand_below(1000));
     expect_counts(32'h0, 32'h0, 32'h0, "after a reset of saturated counters");
     step_traffic(1'b1);
     expect_counts(32'h1, 32'h1, 32'h1, "counting after the reset");
@@ -691,7 +601,7 @@ module tb_health_limits;
     exp_repeat = gl_planned[index];
     what = $sformatf("group %0d of %0d words", index, data.size());
     group_words(data, words);
-    foreach (words[i]) words[i].gap = (rand_below(16) == 0) ? rand_below(3) : 0;
+    foreach (words[i]) words[i].gap = (u_env.rand_below(16) == 0) ? u_env.rand_below(3) : 0;
     crc = crc32_group(data);
     len = data.size() > 65535 ? 65535 : data.size();
     gl_repeat = (gl_prev_valid && crc == gl_prev_crc && len == gl_prev_len) ? gl_repeat + 1 : 1;
@@ -700,8 +610,8 @@ module tb_health_limits;
     gl_prev_len = len;
     if (gl_repeat > gl_max) gl_max = gl_repeat;
     if (gl_repeat != exp_repeat) begin
-      fail($sformatf(
-           "bench: %s has repeat %0d by the rule, %0d planned", what, gl_repeat, exp_repeat));
+      u_env.fail($sformatf(
+                 "bench: %s has repeat %0d by the rule, %0d planned", what, gl_repeat, exp_repeat));
     end
     reg_write(H_ALARM, 32'h4);
     arm_edges();
@@ -715,10 +625,11 @@ module tb_health_limits;
     if (gl_repeat >= k) begin
       longint t_edge = xfer_edge_q[first_index+data.size()-1];
       if (alarm_rise_edge - t_edge != ALARM_LATENCY) begin
-        fail($sformatf("%s: alarm at edge %0d, last word at %0d", what, alarm_rise_edge, t_edge));
+        u_env.fail($sformatf(
+                   "%s: alarm at edge %0d, last word at %0d", what, alarm_rise_edge, t_edge));
       end
     end else if (alarm_rise_edge >= 0) begin
-      fail({what, ": alarm_o rose"});
+      u_env.fail({what, ": alarm_o rose"});
     end
   endtask
 
@@ -745,7 +656,7 @@ module tb_health_limits;
     crafted_group(65536, target, g3);
     crafted_group(70000, target, g4);
     if (crc32_group(g2) != target || crc32_group(g3) != target || crc32_group(g4) != target) begin
-      fail("bench: crafted groups without the target CRC-32");
+      u_env.fail("bench: crafted groups without the target CRC-32");
     end
     crafted_group(1, target, g5);
     random_group(65535, g6);
@@ -790,14 +701,14 @@ module tb_health_limits;
       event_t evs[$];
       int unsigned in_scope = 0;
       while (in_scope < 65536) begin
-        bit stage2 = rand_below(2) == 1;
-        int unsigned gap = rand_below(4) == 0 ? 1 + rand_below(2) : 0;
+        bit stage2 = u_env.rand_below(2) == 1;
+        int unsigned gap = u_env.rand_below(4) == 0 ? 1 + u_env.rand_below(2) : 0;
         if (((scope >> int'(stage2)) & 1) != 0) begin
           evs.push_back('{reliable: bits[in_scope], stage2: stage2, gap: gap});
           in_scope++;
           last_index = evs.size() - 1;
         end else begin
-          evs.push_back('{reliable: rand_below(2) == 1, stage2: stage2, gap: gap});
+          evs.push_back('{reliable: u_env.rand_below(2) == 1, stage2: stage2, gap: gap});
         end
       end
       first_index = evt_edge_q.size();
@@ -808,7 +719,8 @@ module tb_health_limits;
       for (int w = 0; w < 2048; w++) begin
         bit [31:0] d;
         for (int i = 0; i < 32; i++) d[i] = bits[32*w+i];
-        words.push_back('{data: d, last: rand_below(8) == 0, gap: rand_below(8) == 0 ? 1 : 0});
+        words.push_back('{data: d, last: u_env.rand_below(8) == 0,
+                        gap: u_env.rand_below(8) == 0 ? 1 : 0});
       end
       first_index = xfer_edge_q.size();
       ready_mode  = READY_STRETCH;
@@ -825,10 +737,11 @@ module tb_health_limits;
     expect_read(events ? H_SCREEN_MAX : H_PROP_MAX, 32'(win_max), {what, ": MAX"});
     if (expect_fail) begin
       if (alarm_rise_edge - t_edge != ALARM_LATENCY) begin
-        fail($sformatf("%s: alarm at edge %0d, last step at %0d", what, alarm_rise_edge, t_edge));
+        u_env.fail($sformatf(
+                   "%s: alarm at edge %0d, last step at %0d", what, alarm_rise_edge, t_edge));
       end
     end else if (alarm_rise_edge >= 0) begin
-      fail({what, ": alarm_o rose"});
+      u_env.fail({what, ": alarm_o rose"});
     end
     reg_write(H_ALARM, 32'(1 << test));
   endtask
@@ -889,12 +802,12 @@ module tb_health_limits;
         "MEASURE health_limits_backpressure %0d stretches of ready low, longest %0d cycles, %0d cycles held",
         stretch_lows, stretch_longest_low, ready_low_cycles);
     if (stretch_lows < 100 || stretch_longest_low < 300) begin
-      fail("bench: the back-pressure stretches did not occur");
+      u_env.fail("bench: the back-pressure stretches did not occur");
     end
   endtask
 
   task automatic test_screen_n16(input int unsigned scope);
-    if (scope < 1 || scope > 3) fail($sformatf("scope %0d is not one of 1 .. 3", scope));
+    if (scope < 1 || scope > 3) u_env.fail($sformatf("scope %0d is not one of 1 .. 3", scope));
     window_set(1'b1, scope);
   endtask
 
@@ -977,7 +890,7 @@ module tb_health_limits;
     if (test == TEST_SCREEN) begin
       event_t evs[$];
       foreach (bd_rel[i])
-      evs.push_back('{reliable: bd_rel[i], stage2: rand_below(2) == 1, gap: 0});
+      evs.push_back('{reliable: bd_rel[i], stage2: u_env.rand_below(2) == 1, gap: 0});
       base = evt_edge_q.size();
       queue_events(evs);
     end else begin
@@ -1005,20 +918,20 @@ module tb_health_limits;
     end
     t_edge = (events ? evt_edge_q[base] : xfer_edge_q[base]) + longint'(b);
     issue  = t_edge + longint'(k) - 2;
-    if (edge_now() > issue) fail({"bench: a request at ", at_t(k), " cannot be placed"});
+    if (edge_now() > issue) u_env.fail({"bench: a request at ", at_t(k), " cannot be placed"});
     while (edge_now() < issue) after_edge();
-    u_wb.burst(reqs, rsps);
+    u_env.u_wb.burst(reqs, rsps);
     foreach (rsps[i]) begin
       if (rsps[i].accept_cycle != t_edge + longint'(k) + i) begin
-        fail($sformatf(
-             "bench: request %0d accepted at %0d, planned %s = %0d",
-             i,
-             rsps[i].accept_cycle,
-             at_t(
-                 k + i
-             ),
-             t_edge + k + i
-             ));
+        u_env.fail($sformatf(
+                   "bench: request %0d accepted at %0d, planned %s = %0d",
+                   i,
+                   rsps[i].accept_cycle,
+                   at_t(
+                       k + i
+                   ),
+                   t_edge + k + i
+                   ));
       end
     end
   endtask
@@ -1027,7 +940,7 @@ module tb_health_limits;
   function automatic void check_back_to_back(input bit events, input int unsigned base,
                                              input int unsigned b, input longint t_edge);
     longint edge_b = events ? evt_edge_q[base+b] : xfer_edge_q[base+b];
-    if (edge_b != t_edge) fail("bench: the items did not go one per edge");
+    if (edge_b != t_edge) u_env.fail("bench: the items did not go one per edge");
   endfunction
 
   // "T+k" or "T-k".
@@ -1070,25 +983,28 @@ module tb_health_limits;
     place_burst(test == TEST_SCREEN, base, b, k, reqs, rsps, t_edge);
     drain();
     check_back_to_back(test == TEST_SCREEN, base, b, t_edge);
-    if (rsps[0].err || rsps[1].err) fail({what, ": ERR"});
+    if (rsps[0].err || rsps[1].err) u_env.fail({what, ": ERR"});
     if ((rsps[1].data & 32'hF1) != 32'h0) begin
-      fail($sformatf("%s: STATUS %h in the cycle after the disable edge", what, rsps[1].data));
+      u_env.fail($sformatf("%s: STATUS %h in the cycle after the disable edge", what, rsps[1].data
+                 ));
     end
     counted = k >= 3;
     expect_cause(test, !pass && counted, what);
     if (!pass && counted && alarm_rise_edge != t_edge + ALARM_LATENCY) begin
-      fail($sformatf("%s: alarm_o set at edge %0d, T = %0d", what, alarm_rise_edge, t_edge));
+      u_env.fail($sformatf("%s: alarm_o set at edge %0d, T = %0d", what, alarm_rise_edge, t_edge));
     end
-    if (!(!pass && counted) && alarm_rise_edge >= 0) fail({what, ": alarm_o rose"});
+    if (!(!pass && counted) && alarm_rise_edge >= 0) u_env.fail({what, ": alarm_o rose"});
     if (pass && k >= 5) begin
       if (healthy_rise_edge != t_edge + ALARM_LATENCY) begin
-        fail($sformatf("%s: healthy_o set at edge %0d, T = %0d", what, healthy_rise_edge, t_edge));
+        u_env.fail($sformatf(
+                   "%s: healthy_o set at edge %0d, T = %0d", what, healthy_rise_edge, t_edge));
       end
     end else if (healthy_rise_edge >= 0) begin
-      fail($sformatf("%s: healthy_o rose at edge %0d, T = %0d", what, healthy_rise_edge, t_edge));
+      u_env.fail($sformatf(
+                 "%s: healthy_o rose at edge %0d, T = %0d", what, healthy_rise_edge, t_edge));
     end
     reg_read(H_STATUS, value);
-    if (value[7:4] != 4'h0) fail({what, ": DONE set after the disable"});
+    if (value[7:4] != 4'h0) u_env.fail({what, ": DONE set after the disable"});
     // Statistics of the counted items (cleared by the CLEAR before the case).
     case (test)
       TEST_REP: begin
@@ -1136,7 +1052,7 @@ module tb_health_limits;
     drain();
     check_back_to_back(test == TEST_SCREEN, base, b, t_edge);
     expect_cause(test, 1'b1, what);
-    if (alarm_rise_edge != t_edge + ALARM_LATENCY) fail({what, ": alarm edge"});
+    if (alarm_rise_edge != t_edge + ALARM_LATENCY) u_env.fail({what, ": alarm edge"});
     case (test)
       TEST_REP: begin
         // Word i's REP_MAX_RUN update is due at T+i-2: words 6 (the run of
@@ -1224,15 +1140,15 @@ module tb_health_limits;
     check_back_to_back(test == TEST_SCREEN, base, b, t_edge);
     foreach (rsps[i]) begin
       if (rsps[i].err !== (mode == 0)) begin
-        fail($sformatf("%s: request %0d answered %s", what, i, rsps[i].err ? "ERR" : "ACK"));
+        u_env.fail($sformatf("%s: request %0d answered %s", what, i, rsps[i].err ? "ERR" : "ACK"));
       end
     end
     expect_read(adr, mode == 0 ? old_value : new_value, {what, ": limit register"});
     expect_cause(test, mode != 2, what);
     if (mode != 2 && alarm_rise_edge != t_edge + ALARM_LATENCY) begin
-      fail($sformatf("%s: alarm_o set at edge %0d, T = %0d", what, alarm_rise_edge, t_edge));
+      u_env.fail($sformatf("%s: alarm_o set at edge %0d, T = %0d", what, alarm_rise_edge, t_edge));
     end
-    if (mode == 2 && alarm_rise_edge >= 0) fail({what, ": alarm_o rose"});
+    if (mode == 2 && alarm_rise_edge >= 0) u_env.fail({what, ": alarm_o rose"});
     if (mode != 0) begin
       // The new limit from the next enable on.
       reg_write(H_ALARM, 32'hF);
@@ -1274,7 +1190,7 @@ module tb_health_limits;
         // word 3; K = 4.
         bit [31:0] ga[$];
         random_group(2, ga);
-        bd_words = '{rand32(), rand32(), rand32()};
+        bd_words = '{u_env.rand32(), u_env.rand32(), u_env.rand32()};
         repeat (4) begin
           bd_words.push_back(ga[0]);
           bd_words.push_back(ga[1]);
@@ -1364,7 +1280,7 @@ module tb_health_limits;
 
   task automatic test_boundary();
     // Requests land on planned edges only without master gaps.
-    u_wb.gap_max = 0;
+    u_env.u_wb.gap_max = 0;
     for (int test = 0; test < 4; test++) begin
       for (int k = -1; k <= 6; k++) begin
         boundary_disable(test, 1'b0, k);
@@ -1429,7 +1345,7 @@ module tb_health_limits;
       padded_group(bits, g1);
       alternating(32, 1'b1, bits);
       padded_group(bits, g2);
-      if (g1[1].data != 32'h0000_0055) fail("bench: padded word");
+      if (g1[1].data != 32'h0000_0055) u_env.fail("bench: padded word");
       run = 25;
       fail_word = 1;
     end else begin
@@ -1439,7 +1355,7 @@ module tb_health_limits;
       bits.push_back(1'b1);
       padded_group(bits, g1);
       g2 = '{'{data: 32'hFFFF_FF00, last: 1'b1, gap: 0}};
-      if (g1[1].data != 32'h0000_0001) fail("bench: padded word");
+      if (g1[1].data != 32'h0000_0001) u_env.fail("bench: padded word");
       run = 39;
       fail_word = 2;
     end
@@ -1453,7 +1369,7 @@ module tb_health_limits;
     expect_cause(TEST_REP, run >= cutoff, what);
     expect_read(H_REP_MAX_RUN, 32'(run), {what, ": REP_MAX_RUN"});
     if (run >= cutoff && alarm_rise_edge - xfer_edge_q[first_index+fail_word] != ALARM_LATENCY) begin
-      fail({what, ": alarm edge"});
+      u_env.fail({what, ": alarm edge"});
     end
   endtask
 
@@ -1478,7 +1394,7 @@ module tb_health_limits;
         padded_group(bits, words);
         foreach (words[i]) all.push_back(words[i]);
       end
-      if (all.size() != 16 || all[1].data != 32'h0000_00FF) fail("bench: padded groups");
+      if (all.size() != 16 || all[1].data != 32'h0000_00FF) u_env.fail("bench: padded groups");
       ready_mode = READY_RANDOM;
       send_words(all);
       ready_mode = READY_ALWAYS;
@@ -1491,7 +1407,7 @@ module tb_health_limits;
     quiesce();
     reg_write(H_STUCK_CFG, 32'd2);
     reg_write(H_CTRL, 32'h4);
-    x = rand32();
+    x = u_env.rand32();
     all.delete();
     for (int n = 0; n < 4; n++) begin
       int unsigned total = n == 0 ? 33 : (n == 1 ? 34 : (n == 2 ? 40 : 32));
@@ -1508,7 +1424,7 @@ module tb_health_limits;
       expect_cause(TEST_STUCK, 1'b1, "padded groups of 33 and 34 bits");
       expect_read(H_STUCK_MAX_REPEAT, 32'd3, "padded groups: STUCK_MAX_REPEAT");
       if (alarm_rise_edge - xfer_edge_q[first_index+3] != ALARM_LATENCY) begin
-        fail("padded groups: alarm edge");
+        u_env.fail("padded groups: alarm edge");
       end
     end
     // Random response lengths, zero-padded, all tests on, with readiness
@@ -1524,31 +1440,31 @@ module tb_health_limits;
     ready_percent = 75;
     all.delete();
     for (int g = 0; g < 1500; g++) begin
-      int unsigned total = 1 + rand_below(100);
+      int unsigned total = 1 + u_env.rand_below(100);
       bits.delete();
-      for (int unsigned i = 0; i < total; i++) bits.push_back(rand_below(2) == 1);
+      for (int unsigned i = 0; i < total; i++) bits.push_back(u_env.rand_below(2) == 1);
       padded_group(bits, words);
       foreach (words[i]) begin
-        words[i].gap = rand_below(4) == 0 ? rand_below(3) : 0;
+        words[i].gap = u_env.rand_below(4) == 0 ? u_env.rand_below(3) : 0;
         all.push_back(words[i]);
       end
       // Some groups repeated, so that the stuck test matches.
-      if (rand_below(6) == 0) foreach (words[i]) all.push_back(words[i]);
+      if (u_env.rand_below(6) == 0) foreach (words[i]) all.push_back(words[i]);
     end
     send_words(all);
     ready_mode = READY_ALWAYS;
     for (int t = 0; t < 3; t++) begin
-      $display("padding: test %0d: %0d fail pulses, %0d window pulses", t, u_check.model_fails(t),
-               u_check.model_windows(t));
+      $display("padding: test %0d: %0d fail pulses, %0d window pulses", t,
+               u_env.u_check.model_fails(t), u_env.u_check.model_windows(t));
     end
-    if (u_check.model_fails(
+    if (u_env.u_check.model_fails(
             TEST_REP
-        ) == 0 || u_check.model_fails(
+        ) == 0 || u_env.u_check.model_fails(
             TEST_PROP
-        ) == 0 || u_check.model_fails(
+        ) == 0 || u_env.u_check.model_fails(
             TEST_STUCK
         ) == 0) begin
-      fail("bench: the random padded groups never failed a test");
+      u_env.fail("bench: the random padded groups never failed a test");
     end
   endtask
 
@@ -1558,32 +1474,26 @@ module tb_health_limits;
 
   initial begin
     int unsigned scope;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    u_env.setup();
     if (!$value$plusargs("scope=%d", scope)) scope = 3;
-    if ($value$plusargs("watchdog=%d", watchdog_cycles)) begin
-    end
-    stim_rng = 64'(seed) * 64'h2545_F491_4F6C_DD1D + 64'd17;
-    src_rng = stim_rng ^ 64'h5bd1_e995;
-    u_wb.gap_rng = stim_rng ^ 64'h1234;
-    u_wb.gap_max = (seed % 2 == 1) ? 3 : 0;
-    rst_ni = 1'b0;
+    src_rng = u_env.stim_rng ^ 64'h5bd1_e995;
+    rst_ni  = 1'b0;
     repeat (4) @(posedge clk);
     rst_ni <= 1'b1;
     @(posedge clk);
-    case (test_name)
+    case (u_env.test_name)
       "counters": test_counters();
       "grp_len": test_grp_len();
       "prop_w16": test_prop_w16();
       "screen_n16": test_screen_n16(scope);
       "boundary": test_boundary();
       "padding": test_padding();
-      default: fail($sformatf("unknown test '%s'", test_name));
+      default: u_env.fail($sformatf("unknown test '%s'", u_env.test_name));
     endcase
     idle(10);
-    if (u_check.checked_cycles == 0) fail("the model check never ran");
-    $display("%s: %0d cycles compared with the model, %0d transfers, %0d events", test_name,
-             u_check.checked_cycles, u_check.transfers, u_check.events);
+    if (u_env.u_check.checked_cycles == 0) u_env.fail("the model check never ran");
+    $display("%s: %0d cycles compared with the model, %0d transfers, %0d events", u_env.test_name,
+             u_env.u_check.checked_cycles, u_env.u_check.transfers, u_env.u_check.events);
     $display("TEST PASSED");
     $finish;
   end

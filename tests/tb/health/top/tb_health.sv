@@ -9,20 +9,9 @@ module tb_health
   import tb_health_pkg::*;
 ;
 
-  logic          clk = 1'b0;
+  logic          clk;
+  longint        cycle_q;
   logic          rst_ni = 1'b0;
-  longint        cycle_q = 0;
-
-  logic          wb_cyc;
-  logic          wb_stb;
-  logic          wb_we;
-  logic   [11:0] wb_adr;
-  logic   [31:0] wb_dat_m2s;
-  logic   [ 3:0] wb_sel;
-  logic   [31:0] wb_dat_s2m;
-  logic          wb_ack;
-  logic          wb_err;
-  logic          wb_stall;
   logic          irq;
   logic          resp_valid = 1'b0;
   logic          resp_ready = 1'b0;
@@ -34,20 +23,13 @@ module tb_health
   logic          alarm;
   logic          healthy;
 
-  puf_health u_dut (
-      .clk_i         (clk),
+  // The monitor, bus master, scoreboard, clock, failure report and
+  // stimulus generator (tests/tb/health/common/tb_health_env.sv).
+  tb_health_env #(
+      .DefaultTest    ("random"),
+      .WatchdogDefault(3_000_000)
+  ) u_env (
       .rst_ni        (rst_ni),
-      .wb_cyc_i      (wb_cyc),
-      .wb_stb_i      (wb_stb),
-      .wb_we_i       (wb_we),
-      .wb_adr_i      (wb_adr[7:0]),
-      .wb_dat_i      (wb_dat_m2s),
-      .wb_sel_i      (wb_sel),
-      .wb_dat_o      (wb_dat_s2m),
-      .wb_ack_o      (wb_ack),
-      .wb_err_o      (wb_err),
-      .wb_stall_o    (wb_stall),
-      .irq_o         (irq),
       .resp_valid_i  (resp_valid),
       .resp_ready_i  (resp_ready),
       .resp_data_i   (resp_data),
@@ -55,87 +37,12 @@ module tb_health
       .evt_valid_i   (evt_valid),
       .evt_reliable_i(evt_reliable),
       .evt_stage2_i  (evt_stage2),
-      .alarm_o       (alarm),
-      .healthy_o     (healthy)
-  );
-
-  tb_wb_master u_wb (
-      .clk_i     (clk),
-      .rst_ni    (rst_ni),
-      .cycle_i   (cycle_q),
-      .wb_cyc_o  (wb_cyc),
-      .wb_stb_o  (wb_stb),
-      .wb_we_o   (wb_we),
-      .wb_adr_o  (wb_adr),
-      .wb_dat_o  (wb_dat_m2s),
-      .wb_sel_o  (wb_sel),
-      .wb_dat_i  (wb_dat_s2m),
-      .wb_ack_i  (wb_ack),
-      .wb_err_i  (wb_err),
-      .wb_stall_i(wb_stall)
-  );
-
-  tb_health_check u_check (
-      .clk_i         (clk),
-      .rst_ni        (rst_ni),
-      .cycle_i       (cycle_q),
-      .wb_cyc_i      (wb_cyc),
-      .wb_stb_i      (wb_stb),
-      .wb_we_i       (wb_we),
-      .wb_adr_i      (wb_adr[7:0]),
-      .wb_dat_i      (wb_dat_m2s),
-      .wb_sel_i      (wb_sel),
-      .wb_dat_o      (wb_dat_s2m),
-      .wb_ack_o      (wb_ack),
-      .wb_err_o      (wb_err),
-      .wb_stall_o    (wb_stall),
+      .clk_o         (clk),
+      .cycle_o       (cycle_q),
       .irq_o         (irq),
-      .resp_valid_i  (resp_valid),
-      .resp_ready_i  (resp_ready),
-      .resp_data_i   (resp_data),
-      .resp_last_i   (resp_last),
-      .evt_valid_i   (evt_valid),
-      .evt_reliable_i(evt_reliable),
-      .evt_stage2_i  (evt_stage2),
       .alarm_o       (alarm),
       .healthy_o     (healthy)
   );
-
-  always #(CLK_PERIOD_NS / 2.0) clk = ~clk;
-
-  // Edge index: read at a rising edge it is the number of that edge.
-  always @(posedge clk) cycle_q <= cycle_q + 1;
-
-  // ---------------------------------------------------------------------------
-  // Failure reporting, watchdog, PRNG
-  // ---------------------------------------------------------------------------
-
-  longint watchdog_cycles = 3_000_000;
-  string test_name = "random";
-  longint unsigned stim_rng = 64'd1;
-  int unsigned seed = 1;
-
-  function automatic void fail(string msg);
-    $display("TEST FAILED %s: %s (cycle %0d)", test_name, msg, cycle_q);
-    $fatal(1, "test failed");
-  endfunction
-
-  always @(posedge clk) begin
-    if (cycle_q > watchdog_cycles) fail("watchdog: simulation ran too long");
-  end
-
-  function automatic longint unsigned rand64();
-    return splitmix_next(stim_rng);
-  endfunction
-
-  function automatic int unsigned rand_below(int unsigned limit);
-    if (limit == 0) return 0;
-    return int'((rand64() >> 8) % longint'(limit));
-  endfunction
-
-  function automatic bit [31:0] rand32();
-    return 32'(rand64() >> 16);
-  endfunction
 
   // ---------------------------------------------------------------------------
   // Response-stream source: words in order, each after its idle gap, held
@@ -301,8 +208,8 @@ module tb_health
   initial begin : bus_server
     forever begin
       wait (srv_req != srv_ack);
-      if (srv_we) u_wb.write(12'(srv_adr), srv_data, srv_sel, srv_rsp);
-      else u_wb.read(12'(srv_adr), srv_rsp);
+      if (srv_we) u_env.u_wb.write(12'(srv_adr), srv_data, srv_sel, srv_rsp);
+      else u_env.u_wb.read(12'(srv_adr), srv_rsp);
       srv_ack++;
     end
   end
@@ -322,7 +229,7 @@ module tb_health
                               output longint accept_edge);
     wb_rsp_t rsp;
     bus(1'b1, adr, data, 4'hF, rsp);
-    if (rsp.err) fail($sformatf("write %h to %h answered ERR", data, adr));
+    if (rsp.err) u_env.fail($sformatf("write %h to %h answered ERR", data, adr));
     accept_edge = rsp.accept_cycle;
   endtask
 
@@ -334,27 +241,28 @@ module tb_health
   task automatic reg_read(input bit [7:0] adr, output bit [31:0] data);
     wb_rsp_t rsp;
     bus(1'b0, adr, 32'h0, 4'hF, rsp);
-    if (rsp.err) fail($sformatf("read of %h answered ERR", adr));
+    if (rsp.err) u_env.fail($sformatf("read of %h answered ERR", adr));
     data = rsp.data;
   endtask
 
   task automatic expect_read(input bit [7:0] adr, input bit [31:0] expected, input string what);
     bit [31:0] data;
     reg_read(adr, data);
-    if (data !== expected) fail($sformatf("%s: read %h, expected %h", what, data, expected));
+    if (data !== expected) u_env.fail($sformatf("%s: read %h, expected %h", what, data, expected));
   endtask
 
   task automatic expect_err_write(input bit [7:0] adr, input bit [31:0] data, input bit [3:0] sel,
                                   input string what);
     wb_rsp_t rsp;
     bus(1'b1, adr, data, sel, rsp);
-    if (!rsp.err) fail($sformatf("%s: write %h to %h answered ACK, expected ERR", what, data, adr));
+    if (!rsp.err)
+      u_env.fail($sformatf("%s: write %h to %h answered ACK, expected ERR", what, data, adr));
   endtask
 
   task automatic expect_err_read(input bit [7:0] adr, input string what);
     wb_rsp_t rsp;
     bus(1'b0, adr, 32'h0, 4'hF, rsp);
-    if (!rsp.err) fail($sformatf("%s: read of %h answered ACK, expected ERR", what, adr));
+    if (!rsp.err) u_env.fail($sformatf("%s: read of %h answered ACK, expected ERR", what, adr));
   endtask
 
   task automatic idle(input int unsigned cycles);
@@ -418,8 +326,8 @@ module tb_health
   function automatic void scatter(ref word_t words[$], input int unsigned gap_max,
                                   input int unsigned last_percent);
     foreach (words[i]) begin
-      words[i].gap  = (gap_max != 0 && rand_below(2) == 0) ? rand_below(gap_max + 1) : 0;
-      words[i].last = rand_below(100) < last_percent;
+      words[i].gap = (gap_max != 0 && u_env.rand_below(2) == 0) ? u_env.rand_below(gap_max + 1) : 0;
+      words[i].last = u_env.rand_below(100) < last_percent;
     end
   endfunction
 
@@ -435,13 +343,13 @@ module tb_health
     #(real'(offset_ps) / 1000.0);
     rst_ni = 1'b0;
     #0.001;
-    if (alarm !== 1'b0 || healthy !== 1'b0 || irq !== 1'b0 || wb_ack !== 1'b0 ||
-        wb_err !== 1'b0) begin
-      fail("outputs not low at once in reset");
+    if (alarm !== 1'b0 || healthy !== 1'b0 || irq !== 1'b0 || u_env.wb_ack !== 1'b0 ||
+        u_env.wb_err !== 1'b0) begin
+      u_env.fail("outputs not low at once in reset");
     end
     word_q.delete();
     evt_q.delete();
-    repeat (2 + rand_below(3)) @(posedge clk);
+    repeat (2 + u_env.rand_below(3)) @(posedge clk);
     rst_ni <= 1'b1;
     @(posedge clk);
     xfer_edge_q.delete();
@@ -477,7 +385,7 @@ module tb_health
     expect_read(H_SCREEN_LAST, 32'h0, {what, ": SCREEN_LAST"});
     expect_read(H_SCREEN_MIN, H_COUNT_NONE, {what, ": SCREEN_MIN"});
     expect_read(H_SCREEN_MAX, 32'h0, {what, ": SCREEN_MAX"});
-    if (alarm !== 1'b0 || healthy !== 1'b0 || irq !== 1'b0) fail({what, ": outputs not low"});
+    if (alarm !== 1'b0 || healthy !== 1'b0 || irq !== 1'b0) u_env.fail({what, ": outputs not low"});
   endtask
 
   // Back to a known state between directed cases: every test disabled,
@@ -493,7 +401,7 @@ module tb_health
     bit [31:0] value;
     reg_read(H_ALARM, value);
     if (value[test] !== expected) begin
-      fail($sformatf("%s: ALARM %h, cause %0d expected %0b", what, value, test, expected));
+      u_env.fail($sformatf("%s: ALARM %h, cause %0d expected %0b", what, value, test, expected));
     end
   endtask
 
@@ -557,7 +465,7 @@ module tb_health
     begin
       wb_rsp_t rsp;
       bus(1'b0, H_REP_CUTOFF + 8'd3, 32'h0, 4'h0, rsp);
-      if (rsp.err || rsp.data != 32'd21) fail("read with address bits [1:0] set");
+      if (rsp.err || rsp.data != 32'd21) u_env.fail("read with address bits [1:0] set");
     end
     // Illegal values: below, at and above each legal range; bits outside
     // the field are ignored.
@@ -670,13 +578,13 @@ module tb_health
       wb_req_t reqs[$];
       wb_rsp_t rsps[$];
       for (int i = 0; i < 64; i++) begin
-        bit [7:0] adr = 8'(4 * rand_below(64));
-        bit we = rand_below(2) == 1;
-        reqs.push_back('{we: we, adr: 12'(adr), data: rand32(),
-                       sel: rand_below(4) == 0 ? 4'h3 : 4'hF});
+        bit [7:0] adr = 8'(4 * u_env.rand_below(64));
+        bit we = u_env.rand_below(2) == 1;
+        reqs.push_back('{we: we, adr: 12'(adr), data: u_env.rand32(),
+                       sel: u_env.rand_below(4) == 0 ? 4'h3 : 4'hF});
       end
-      u_wb.burst(reqs, rsps);
-      foreach (rsps[i]) if (rsps[i].stall_cycles != 0) fail("stall");
+      u_env.u_wb.burst(reqs, rsps);
+      foreach (rsps[i]) if (rsps[i].stall_cycles != 0) u_env.fail("stall");
     end
   endtask
 
@@ -729,26 +637,26 @@ module tb_health
       fail_word = (offset + cutoff - 1) / 32;
       t_edge = xfer_edge_q[first_index+fail_word];
       if (alarm_rise_edge - t_edge != ALARM_LATENCY) begin
-        fail($sformatf(
-             "C %0d: alarm_o set at edge %0d, offending word transferred at %0d",
-             cutoff,
-             alarm_rise_edge,
-             t_edge
-             ));
+        u_env.fail($sformatf(
+                   "C %0d: alarm_o set at edge %0d, offending word transferred at %0d",
+                   cutoff,
+                   alarm_rise_edge,
+                   t_edge
+                   ));
       end
       measured_rep_latency = int'(alarm_rise_edge - t_edge);
     end else if (alarm_rise_edge >= 0) begin
-      fail("alarm_o rose without a failing run");
+      u_env.fail("alarm_o rose without a failing run");
     end
     // Start-up: the word with which bits_seen first reaches C.
     if (bits.size() >= cutoff) begin
       reg_read(H_STATUS, value);
       if (value[4] !== 1'b1)
-        fail($sformatf("C %0d: DONE.rep not set after %0d bits", cutoff, bits.size()));
+        u_env.fail($sformatf("C %0d: DONE.rep not set after %0d bits", cutoff, bits.size()));
       t_edge = xfer_edge_q[first_index+(cutoff-1)/32];
       if (!expect_fail && healthy_rise_edge - t_edge != ALARM_LATENCY) begin
-        fail($sformatf("healthy_o rose at edge %0d, start-up word at %0d", healthy_rise_edge, t_edge
-             ));
+        u_env.fail($sformatf(
+                   "healthy_o rose at edge %0d, start-up word at %0d", healthy_rise_edge, t_edge));
       end
     end
   endtask
@@ -763,7 +671,7 @@ module tb_health
         rep_case(c, c + d, 0, 1'b1, 0, READY_ALWAYS);
         rep_case(c, c + d, 31, 1'b0, 3, READY_ALWAYS);
         rep_case(c, c + d, 32 - (c % 32) / 2, 1'b1, 0, READY_RANDOM);
-        rep_case(c, c + d, rand_below(96), rand_below(2) == 1, 5, READY_RANDOM);
+        rep_case(c, c + d, u_env.rand_below(96), u_env.rand_below(2) == 1, 5, READY_RANDOM);
       end
     end
     // The largest cutoff and the run length's saturation.
@@ -814,7 +722,7 @@ module tb_health
     for (int i = 0; i < total; i++) bits.push_back(i < ones);
     // Fisher-Yates shuffle on the bench's generator.
     for (int i = total - 1; i > 0; i--) begin
-      int unsigned j = rand_below(i + 1);
+      int unsigned j = u_env.rand_below(i + 1);
       bit tmp = bits[i];
       bits[i] = bits[j];
       bits[j] = tmp;
@@ -862,15 +770,15 @@ module tb_health
       t_edge = xfer_edge_q[first_index+n_words-1];
       if (expect_fail) begin
         if (alarm_rise_edge - t_edge != ALARM_LATENCY) begin
-          fail($sformatf(
-               "proportion alarm at edge %0d, last word of the window at %0d",
-               alarm_rise_edge,
-               t_edge
-               ));
+          u_env.fail($sformatf(
+                     "proportion alarm at edge %0d, last word of the window at %0d",
+                     alarm_rise_edge,
+                     t_edge
+                     ));
         end
         measured_prop_latency = int'(alarm_rise_edge - t_edge);
       end else if (alarm_rise_edge >= 0) begin
-        fail("alarm_o rose for a passing window");
+        u_env.fail("alarm_o rose for a passing window");
       end
       reg_write(H_ALARM, 32'h2);
     end
@@ -919,7 +827,7 @@ module tb_health
 
   function automatic void random_group(input int unsigned len, output bit [31:0] data[$]);
     data.delete();
-    repeat (len) data.push_back(rand32());
+    repeat (len) data.push_back(u_env.rand32());
   endfunction
 
   int unsigned measured_stuck_latency = 0;
@@ -978,13 +886,13 @@ module tb_health
     if (fail_group >= 0) begin
       longint t_edge = xfer_edge_q[first_index+fail_word];
       if (alarm_rise_edge - t_edge != ALARM_LATENCY) begin
-        fail($sformatf(
-             "%s: alarm at edge %0d, last word of group %0d at %0d",
-             what,
-             alarm_rise_edge,
-             fail_group,
-             t_edge
-             ));
+        u_env.fail($sformatf(
+                   "%s: alarm at edge %0d, last word of group %0d at %0d",
+                   what,
+                   alarm_rise_edge,
+                   fail_group,
+                   t_edge
+                   ));
       end
       measured_stuck_latency = int'(alarm_rise_edge - t_edge);
     end
@@ -1003,12 +911,12 @@ module tb_health
         ) != 32'h6607_4786 || crc32_group(
             '{32'h1234_5678, 32'h9ABC_DEF0}
         ) != 32'h797D_6214) begin
-      fail("bench CRC-32 disagrees with the examples of the specification");
+      u_env.fail("bench CRC-32 disagrees with the examples of the specification");
     end
     foreach (ks[i]) begin
       int unsigned k = ks[i];
       for (int d = -1; d <= 1; d++) begin
-        random_group(1 + rand_below(4), base);
+        random_group(1 + u_env.rand_below(4), base);
         random_group(base.size(), other);
         groups.delete();
         groups.push_back(other);
@@ -1030,7 +938,7 @@ module tb_health
     stuck_sequence(2, groups, "groups differing in length only");
     groups.delete();
     for (int i = 0; i < 8; i++) begin
-      int unsigned flip_bit = rand_below(32);
+      int unsigned flip_bit = u_env.rand_below(32);
       other = base;
       other[i%3][flip_bit] = !other[i%3][flip_bit];
       groups.push_back(base);
@@ -1041,10 +949,11 @@ module tb_health
     begin
       bit [31:0] d0;
       bit [31:0] g2 [$];
-      d0 = rand32() | 32'h1;
+      d0 = u_env.rand32() | 32'h1;
       random_group(2, base);
       g2 = '{base[0] ^ d0, base[1] ^ crc32_word(32'h0, d0)};
-      if (crc32_group(base) != crc32_group(g2) || base == g2) fail("bench: no crafted collision");
+      if (crc32_group(base) != crc32_group(g2) || base == g2)
+        u_env.fail("bench: no crafted collision");
       groups = '{base, g2, base};
       stuck_sequence(3, groups, "same-length groups with equal CRC-32");
     end
@@ -1095,21 +1004,21 @@ module tb_health
       bit expect_fail;
       for (int i = 0; i < n; i++) rel.push_back(i < counts[w]);
       for (int i = n - 1; i > 0; i--) begin
-        int unsigned j = rand_below(i + 1);
+        int unsigned j = u_env.rand_below(i + 1);
         bit tmp = rel[i];
         rel[i] = rel[j];
         rel[j] = tmp;
       end
       in_scope = 0;
       while (in_scope < n) begin
-        bit stage2 = rand_below(2) == 1;
-        int unsigned gap = dense ? 0 : rand_below(3);
+        bit stage2 = u_env.rand_below(2) == 1;
+        int unsigned gap = dense ? 0 : u_env.rand_below(3);
         if (((scope >> int'(stage2)) & 1) != 0) begin
           evs.push_back('{reliable: rel[in_scope], stage2: stage2, gap: gap});
           in_scope++;
           last_index = evs.size() - 1;
         end else begin
-          evs.push_back('{reliable: rand_below(2) == 1, stage2: stage2, gap: gap});
+          evs.push_back('{reliable: u_env.rand_below(2) == 1, stage2: stage2, gap: gap});
         end
       end
       first_index = evt_edge_q.size();
@@ -1123,7 +1032,8 @@ module tb_health
       if (expect_fail) begin
         longint t_edge = evt_edge_q[first_index+last_index];
         if (alarm_rise_edge - t_edge != ALARM_LATENCY) begin
-          fail($sformatf("screen alarm at edge %0d, N-th event at %0d", alarm_rise_edge, t_edge));
+          u_env.fail($sformatf(
+                     "screen alarm at edge %0d, N-th event at %0d", alarm_rise_edge, t_edge));
         end
         measured_screen_latency = int'(alarm_rise_edge - t_edge);
       end
@@ -1160,35 +1070,35 @@ module tb_health
     reg_write(H_CTRL, 32'h5);
     arm_edges();
     for (int i = 0; i < 2; i++)
-      words.push_back('{data: rand32() & 32'h5555_5555, last: 1'b1, gap: 0});
+      words.push_back('{data: u_env.rand32() & 32'h5555_5555, last: 1'b1, gap: 0});
     send_words(words);
-    if (healthy !== 1'b0) fail("healthy_o high before the stuck test's start-up window");
+    if (healthy !== 1'b0) u_env.fail("healthy_o high before the stuck test's start-up window");
     words.delete();
     words.push_back('{data: 32'h2AAA_AAAA, last: 1'b1, gap: 0});
     send_words(words);
-    if (healthy !== 1'b1) fail("healthy_o low after both start-up windows");
+    if (healthy !== 1'b1) u_env.fail("healthy_o low after both start-up windows");
     // Enabling a further test lowers healthy_o until its window completes.
     reg_write(H_CTRL, 32'h7);
     idle(1);
-    if (healthy !== 1'b0) fail("healthy_o high with a test enabled that has not completed");
+    if (healthy !== 1'b0) u_env.fail("healthy_o high with a test enabled that has not completed");
     reg_write(H_CTRL, 32'h5);
     idle(1);
-    if (healthy !== 1'b1) fail("healthy_o low after the new test was disabled");
+    if (healthy !== 1'b1) u_env.fail("healthy_o low after the new test was disabled");
     // A masked cause does not raise irq_o; unmasking does, at the write.
     reg_write(H_IRQ_ENABLE, 32'hA);
     words = '{'{data: 32'hFFFF_FFFF, last: 1'b1, gap: 0}};
     send_words(words);
-    if (alarm !== 1'b1 || irq !== 1'b0 || healthy !== 1'b0) fail("masked repetition alarm");
+    if (alarm !== 1'b1 || irq !== 1'b0 || healthy !== 1'b0) u_env.fail("masked repetition alarm");
     arm_edges();
     reg_write_at(H_IRQ_ENABLE, 32'h1, w_edge);
     idle(1);
     if (irq_rise_edge != w_edge)
-      fail($sformatf("irq_o rose at %0d, unmask at %0d", irq_rise_edge, w_edge));
+      u_env.fail($sformatf("irq_o rose at %0d, unmask at %0d", irq_rise_edge, w_edge));
     // Clearing the cause: irq_o falls and healthy_o rises again without a
     // new start-up.
     reg_write(H_ALARM, 32'h1);
     idle(1);
-    if (irq !== 1'b0 || alarm !== 1'b0 || healthy !== 1'b1) fail("after the alarm clear");
+    if (irq !== 1'b0 || alarm !== 1'b0 || healthy !== 1'b1) u_env.fail("after the alarm clear");
     // A fail at the edge of the clear wins: clear writes accepted at T+2 ..
     // T+6 of the offending word.
     for (int offset = 2; offset <= 6; offset++) begin
@@ -1201,7 +1111,7 @@ module tb_health
       limit = cycle_q + 50;
       while (words_taken == base_taken) begin
         @(posedge clk);
-        if (cycle_q > limit) fail("word not sent");
+        if (cycle_q > limit) u_env.fail("word not sent");
       end
       t_edge = xfer_edge_q[xfer_edge_q.size()-1];
       // The master drives a request one edge after it is queued and it is
@@ -1214,9 +1124,9 @@ module tb_health
       idle(6);
       reg_read(H_ALARM, value);
       if (value[0] !== (w_edge <= t_edge + ALARM_LATENCY)) begin
-        fail($sformatf("ALARM %h after a clear at T+%0d", value, w_edge - t_edge));
+        u_env.fail($sformatf("ALARM %h after a clear at T+%0d", value, w_edge - t_edge));
       end
-      if (irq !== value[0]) fail("irq_o disagrees with the cause");
+      if (irq !== value[0]) u_env.fail("irq_o disagrees with the cause");
     end
     quiesce();
   endtask
@@ -1236,7 +1146,8 @@ module tb_health
     repeat (40) words.push_back('{data: 32'h0, last: 1'b1, gap: 0});
     foreach (words[i]) word_q.push_back(words[i]);
     idle(200);
-    if (resp_valid !== 1'b1 || words_taken != 0) fail("bench: the source did not hold its word");
+    if (resp_valid !== 1'b1 || words_taken != 0)
+      u_env.fail("bench: the source did not hold its word");
     expect_read(H_WORD_COUNT, 32'h0, "WORD_COUNT with ready low");
     expect_read(H_GROUP_COUNT, 32'h0, "GROUP_COUNT with ready low");
     expect_read(H_ALARM, 32'h0, "ALARM with ready low");
@@ -1247,7 +1158,7 @@ module tb_health
     ready_mode = READY_ALWAYS;
     wait (words_taken == 1);
     idle(100);
-    if (resp_valid !== 1'b0) fail("bench: the source still offers a word");
+    if (resp_valid !== 1'b0) u_env.fail("bench: the source still offers a word");
     expect_read(H_WORD_COUNT, 32'd1, "WORD_COUNT after the held word");
     expect_read(H_GROUP_COUNT, 32'd1, "GROUP_COUNT after the held word");
     // C = 2: the all-zero word fails the repetition test; one group is not
@@ -1292,134 +1203,137 @@ module tb_health
   bit [31:0] pool[4][$];
 
   function automatic void random_traffic();
-    int unsigned kind = rand_below(8);
-    int unsigned count = 1 + rand_below(48);
-    int unsigned gap_max = rand_below(3) == 0 ? 0 : rand_below(6);
-    bit [31:0] bias = rand32();
-    case (rand_below(
+    int unsigned kind = u_env.rand_below(8);
+    int unsigned count = 1 + u_env.rand_below(48);
+    int unsigned gap_max = u_env.rand_below(3) == 0 ? 0 : u_env.rand_below(6);
+    bit [31:0] bias = u_env.rand32();
+    case (u_env.rand_below(
         4
     ))
       0: ready_mode = READY_ALWAYS;
       1: ready_mode = READY_RANDOM;
       default: ready_mode = READY_RANDOM;
     endcase
-    ready_percent = 30 + rand_below(71);
+    ready_percent = 30 + u_env.rand_below(71);
     if (kind <= 1) begin
       // A group from the pool, repeated.
-      int unsigned p = rand_below(4);
-      repeat (1 + rand_below(
+      int unsigned p = u_env.rand_below(4);
+      repeat (1 + u_env.rand_below(
           3
       )) begin
         foreach (pool[p][i]) begin
           word_q.push_back('{data: pool[p][i], last: i == pool[p].size() - 1,
-                           gap: rand_below(gap_max + 1)});
+                           gap: u_env.rand_below(gap_max + 1)});
         end
       end
     end else begin
       for (int i = 0; i < count; i++) begin
         bit [31:0] d;
         case (kind)
-          2: d = rand32() & rand32() & rand32();  // few ones
-          3: d = rand32() | rand32() | rand32();  // many ones
-          4: d = rand_below(2) == 1 ? 32'h0 : 32'hFFFF_FFFF;
+          2: d = u_env.rand32() & u_env.rand32() & u_env.rand32();  // few ones
+          3: d = u_env.rand32() | u_env.rand32() | u_env.rand32();  // many ones
+          4: d = u_env.rand_below(2) == 1 ? 32'h0 : 32'hFFFF_FFFF;
           5: d = bias;
-          default: d = rand32();
+          default: d = u_env.rand32();
         endcase
-        word_q.push_back('{data: d, last: rand_below(4) == 0,
-                         gap: (gap_max == 0) ? 0 : rand_below(gap_max + 1)});
+        word_q.push_back('{data: d, last: u_env.rand_below(4) == 0,
+                         gap: (gap_max == 0) ? 0 : u_env.rand_below(gap_max + 1)});
       end
     end
-    count = rand_below(64);
+    count = u_env.rand_below(64);
     for (int i = 0; i < count; i++) begin
-      evt_q.push_back('{reliable: rand_below(100) < 60, stage2: rand_below(2) == 1,
-                      gap: rand_below(3)});
+      evt_q.push_back('{reliable: u_env.rand_below(100) < 60, stage2: u_env.rand_below(2) == 1,
+                      gap: u_env.rand_below(3)});
     end
   endfunction
 
   task automatic random_config(input int t);
     case (t)
-      TEST_REP:   reg_write(H_REP_CUTOFF, 32'(2 + rand_below(rand_below(2) == 1 ? 12 : 40)));
+      TEST_REP:
+      reg_write(H_REP_CUTOFF, 32'(2 + u_env.rand_below(u_env.rand_below(2) == 1 ? 12 : 40)));
       TEST_PROP: begin
-        int unsigned log2_w = 9 + rand_below(3);
+        int unsigned log2_w = 9 + u_env.rand_below(3);
         int unsigned w = 1 << log2_w;
-        int unsigned spread = rand_below(w / 8);
+        int unsigned spread = u_env.rand_below(w / 8);
         reg_write(H_PROP_CFG, 32'(log2_w));
         reg_write(H_PROP_LOW, 32'(w / 2 - spread));
         reg_write(H_PROP_HIGH, 32'(w / 2 + spread));
       end
-      TEST_STUCK: reg_write(H_STUCK_CFG, 32'(2 + rand_below(3)));
+      TEST_STUCK: reg_write(H_STUCK_CFG, 32'(2 + u_env.rand_below(3)));
       default: begin
-        int unsigned log2_n = 4 + rand_below(4);
+        int unsigned log2_n = 4 + u_env.rand_below(4);
         int unsigned n = 1 << log2_n;
-        reg_write(H_SCREEN_CFG, 32'(log2_n | ((1 + rand_below(3)) << 8)));
-        reg_write(H_SCREEN_LOW, 32'(rand_below(n / 2 + 1)));
-        reg_write(H_SCREEN_HIGH, 32'(n / 2 + rand_below(n / 2 + 2)));
+        reg_write(H_SCREEN_CFG, 32'(log2_n | ((1 + u_env.rand_below(3)) << 8)));
+        reg_write(H_SCREEN_LOW, 32'(u_env.rand_below(n / 2 + 1)));
+        reg_write(H_SCREEN_HIGH, 32'(n / 2 + u_env.rand_below(n / 2 + 2)));
       end
     endcase
   endtask
 
   task automatic random_host_op(input bit with_reset);
-    int unsigned pick = rand_below(100);
+    int unsigned pick = u_env.rand_below(100);
     bit [31:0] value;
     bit [31:0] en;
     if (pick < 25) begin
-      reg_read(all_regs[rand_below(all_regs.size())], value);
+      reg_read(all_regs[u_env.rand_below(all_regs.size())], value);
     end else if (pick < 40) begin
       // Enables: disable some, reconfigure a disabled test, enable.
       reg_read(H_CTRL, en);
-      en = en & 32'(rand_below(16));
-      reg_write(H_CTRL, en | (rand_below(8) == 0 ? 32'h100 : 32'h0));
-      for (int t = 0; t < 4; t++) if (!en[t] && rand_below(2) == 1) random_config(t);
-      reg_write(H_CTRL, en | 32'(rand_below(16)));
+      en = en & 32'(u_env.rand_below(16));
+      reg_write(H_CTRL, en | (u_env.rand_below(8) == 0 ? 32'h100 : 32'h0));
+      for (int t = 0; t < 4; t++) if (!en[t] && u_env.rand_below(2) == 1) random_config(t);
+      reg_write(H_CTRL, en | 32'(u_env.rand_below(16)));
     end else if (pick < 50) begin
-      reg_write(H_ALARM, 32'(rand_below(16)));
+      reg_write(H_ALARM, 32'(u_env.rand_below(16)));
     end else if (pick < 55) begin
-      reg_write(H_IRQ_ENABLE, 32'(rand_below(16)));
+      reg_write(H_IRQ_ENABLE, 32'(u_env.rand_below(16)));
     end else if (pick < 60) begin
       reg_read(H_CTRL, en);
       reg_write(H_CTRL, en | 32'h100);
     end else if (pick < 70) begin
       // Illegal or refused writes: the model and the master check the ERR.
       wb_rsp_t rsp;
-      bit [7:0] adr = 8'(4 * rand_below(64));
-      bit [31:0] data = rand32() & (rand_below(2) == 1 ? 32'h31F : 32'hFFFF_FFFF);
-      bit [3:0] sel = rand_below(3) == 0 ? 4'(rand_below(16)) : 4'hF;
+      bit [7:0] adr = 8'(4 * u_env.rand_below(64));
+      bit [31:0] data = u_env.rand32() & (u_env.rand_below(2) == 1 ? 32'h31F : 32'hFFFF_FFFF);
+      bit [3:0] sel = u_env.rand_below(3) == 0 ? 4'(u_env.rand_below(16)) : 4'hF;
       bus(1'b1, adr, data, sel, rsp);
     end else if (pick < 72 && with_reset) begin
       // Reset in operation, at a random point of a cycle.
-      apply_reset(rand_below(2500));
+      apply_reset(u_env.rand_below(2500));
       check_reset_values("after a reset in operation");
-      reg_write(H_CTRL, 32'(rand_below(16)));
+      reg_write(H_CTRL, 32'(u_env.rand_below(16)));
     end else begin
       // Several reads back to back while traffic passes.
       wb_req_t reqs[$];
       wb_rsp_t rsps[$];
-      repeat (1 + rand_below(
+      repeat (1 + u_env.rand_below(
           6
       )) begin
-        reqs.push_back('{we: 1'b0, adr: 12'(all_regs[rand_below(all_regs.size())]), data: 32'h0,
-                       sel: 4'(rand_below(16))});
+        reqs.push_back('{we: 1'b0, adr: 12'(all_regs[u_env.rand_below(all_regs.size())]),
+                       data: 32'h0, sel: 4'(u_env.rand_below(16))});
       end
-      u_wb.burst(reqs, rsps);
+      u_env.u_wb.burst(reqs, rsps);
     end
-    idle(rand_below(20));
+    idle(u_env.rand_below(20));
   endtask
 
   task automatic test_random(input int unsigned ops, input bit with_reset);
-    for (int p = 0; p < 4; p++) random_group(1 + rand_below(3), pool[p]);
+    for (int p = 0; p < 4; p++) random_group(1 + u_env.rand_below(3), pool[p]);
     // Random starting configuration, then everything enabled.
     for (int t = 0; t < 4; t++) random_config(t);
-    reg_write(H_IRQ_ENABLE, 32'(rand_below(16)));
+    reg_write(H_IRQ_ENABLE, 32'(u_env.rand_below(16)));
     reg_write(H_CTRL, 32'hF);
     for (int i = 0; i < ops; i++) begin
       if (word_q.size() < 64) random_traffic();
       random_host_op(with_reset);
-      if (rand_below(64) == 0) begin
+      if (u_env.rand_below(64) == 0) begin
         // Words every cycle for a while: the monitor takes one per cycle.
         ready_mode = READY_ALWAYS;
-        repeat (256) word_q.push_back('{data: rand32(), last: rand_below(8) == 0, gap: 0});
         repeat (256)
-        evt_q.push_back('{reliable: rand_below(2) == 1, stage2: rand_below(2) == 1, gap: 0});
+        word_q.push_back('{data: u_env.rand32(), last: u_env.rand_below(8) == 0, gap: 0});
+        repeat (256)
+        evt_q.push_back('{reliable: u_env.rand_below(2) == 1, stage2: u_env.rand_below(2) == 1,
+                        gap: 0});
         wait (word_q.size() == 0);
       end
     end
@@ -1427,12 +1341,14 @@ module tb_health
     wait (word_q.size() == 0 && evt_q.size() == 0);
     idle(10);
     $display("random: %0d cycles checked, %0d transfers, %0d events, %0d alarm rises",
-             u_check.checked_cycles, u_check.transfers, u_check.events, u_check.alarm_rises);
+             u_env.u_check.checked_cycles, u_env.u_check.transfers, u_env.u_check.events,
+             u_env.u_check.alarm_rises);
     for (int t = 0; t < 4; t++) begin
-      $display("random: test %0d: %0d fail pulses, %0d window pulses", t, u_check.model_fails(t),
-               u_check.model_windows(t));
-      if (u_check.model_windows(t) == 0) fail($sformatf("test %0d never completed a window", t));
-      if (u_check.model_fails(t) == 0) fail($sformatf("test %0d never failed", t));
+      $display("random: test %0d: %0d fail pulses, %0d window pulses", t,
+               u_env.u_check.model_fails(t), u_env.u_check.model_windows(t));
+      if (u_env.u_check.model_windows(t) == 0)
+        u_env.fail($sformatf("test %0d never completed a window", t));
+      if (u_env.u_check.model_fails(t) == 0) u_env.fail($sformatf("test %0d never failed", t));
     end
     for (int i = 0; i < all_regs.size(); i++) begin
       bit [31:0] value;
@@ -1465,18 +1381,19 @@ module tb_health
     send_words(words);
     t_edge = xfer_edge_q[first_index+20];
     for (int i = 1; i < 21; i++) begin
-      if (xfer_edge_q[first_index+i] != xfer_edge_q[first_index+i-1] + 1) fail("not one per cycle");
+      if (xfer_edge_q[first_index+i] != xfer_edge_q[first_index+i-1] + 1)
+        u_env.fail("not one per cycle");
     end
     if (alarm_rise_edge - t_edge != ALARM_LATENCY || irq_rise_edge != alarm_rise_edge) begin
-      fail(
+      u_env.fail(
           $sformatf(
           "repetition alarm at %0d, irq at %0d, word at %0d", alarm_rise_edge, irq_rise_edge, t_edge
           ));
     end
     if (healthy_rise_edge - xfer_edge_q[first_index+1] != ALARM_LATENCY) begin
-      fail($sformatf(
-           "healthy_o rose at %0d, 64th bit at %0d", healthy_rise_edge, xfer_edge_q[first_index+1]
-           ));
+      u_env.fail(
+          $sformatf(
+          "healthy_o rose at %0d, 64th bit at %0d", healthy_rise_edge, xfer_edge_q[first_index+1]));
     end
     $display("MEASURE health_alarm_latency_words_every_cycle %0d cycles (specification %0d)",
              alarm_rise_edge - t_edge, ALARM_LATENCY);
@@ -1586,20 +1503,14 @@ module tb_health
 
   initial begin
     int unsigned ops;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    u_env.setup();
     if (!$value$plusargs("ops=%d", ops)) ops = 400;
-    if ($value$plusargs("watchdog=%d", watchdog_cycles)) begin
-    end
-    stim_rng = 64'(seed) * 64'h2545_F491_4F6C_DD1D + 64'd17;
-    src_rng = stim_rng ^ 64'h5bd1_e995;
-    u_wb.gap_rng = stim_rng ^ 64'h1234;
-    u_wb.gap_max = (seed % 2 == 1) ? 3 : 0;
-    rst_ni = 1'b0;
+    src_rng = u_env.stim_rng ^ 64'h5bd1_e995;
+    rst_ni  = 1'b0;
     repeat (4) @(posedge clk);
     rst_ni <= 1'b1;
     @(posedge clk);
-    case (test_name)
+    case (u_env.test_name)
       "regs": test_regs();
       "rep": test_rep();
       "prop": test_prop();
@@ -1608,12 +1519,13 @@ module tb_health
       "irq": test_irq();
       "passive": test_passive();
       "latency": test_latency();
-      "random", "reset": test_random(ops, test_name == "reset");
-      default: fail($sformatf("unknown test %s", test_name));
+      "random", "reset": test_random(ops, u_env.test_name == "reset");
+      default: u_env.fail($sformatf("unknown test %s", u_env.test_name));
     endcase
     idle(10);
-    if (u_check.checked_cycles == 0) fail("the model check never ran");
-    $display("%s: %0d cycles compared with the model", test_name, u_check.checked_cycles);
+    if (u_env.u_check.checked_cycles == 0) u_env.fail("the model check never ran");
+    $display("%s: %0d cycles compared with the model", u_env.test_name,
+             u_env.u_check.checked_cycles);
     $display("TEST PASSED");
     $finish;
   end
