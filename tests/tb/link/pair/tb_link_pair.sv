@@ -643,13 +643,15 @@ module tb_link_pair
   // Both ends take a message at the same moment, at start offsets of 0 to
   // two bit periods: collision, back-off, both messages get through.
   task automatic test_collide();
+    int unsigned count = 24;
     counts_t counts[N_ENDS];
     real difference = 0.0;
     if ($value$plusargs("difference_pct=%f", difference)) difference = difference / 100.0;
     set_clock_difference(difference);
     configure(0);
     configure(1);
-    for (int k = 0; k < 24; k++) begin
+    void'($value$plusargs("count=%d", count));
+    for (int k = 0; k < count; k++) begin
       int unsigned offset = rand_below(2 * bit_cycles);
       int first = rand_below(2);
       #(real'(turnaround + 40) * period_ns(0) * real'(bit_cycles));
