@@ -232,8 +232,6 @@ module tb_link_tx_unit
     repeat (2) @(posedge clk);
     #0.1;
     open_drain = value;
-    @(posedge clk);
-    #0.1;
     en = 1'b1;
   endtask
 
@@ -263,17 +261,13 @@ module tb_link_tx_unit
     int unsigned periods  [5] = '{16, 17, 33, 64, 16};
     int unsigned preambles[5] = '{8, 9, 8, 12, 255};
     foreach (periods[p]) begin
-      // Settings change only while disabled, as CTRL.EN = 0 guarantees; the
-      // enable follows in the next cycle at the earliest (the CTRL write
-      // after the setting's write).
+      // Settings change only while disabled, as CTRL.EN = 0 guarantees.
       en = 1'b0;
       repeat (2) @(posedge clk);
       #0.1;
       bit_cycles_q = periods[p];
-      preamble_q   = preambles[p];
-      open_drain   = p % 2 == 0;
-      @(posedge clk);
-      #0.1;
+      preamble_q = preambles[p];
+      open_drain = p % 2 == 0;
       en = 1'b1;
       for (
           int length = 0;
@@ -296,9 +290,7 @@ module tb_link_tx_unit
     repeat (2) @(posedge clk);
     #0.1;
     bit_cycles_q = 16;
-    preamble_q   = 8;
-    @(posedge clk);
-    #0.1;
+    preamble_q = 8;
     en = 1'b1;
     if (MAX_PAYLOAD >= 3) run_frame(8'h09, '{8'h41, 8'h42, 8'h43}, "worked example");
   endtask
