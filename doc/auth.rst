@@ -1,0 +1,652 @@
+==============================================
+puf_auth mutual authentication specification
+==============================================
+
+.. contents::
+   :depth: 2
+
+1. Overview
+===========
+
+``puf_auth`` runs the mutual authentication between a tool head and the arm.
+Both ends hold the same 256-bit key K: the head takes it from the key
+generator's key port, the arm from write-only registers that the arm's
+processor fills from its database. The protocol is the three-pass mutual
+authentication with a cryptographic check function of ISO/IEC 9798-4
+(Section 5.2.2, three pass), with HMAC-SHA-256 (FIPS 198-1) as the check
+function, followed by a session key:
+
+::
+
+   ARM  -> HEAD : M1 CHALLENGE  R_A                                (128-bit nonce)
+   HEAD -> ARM  : M2 RESPONSE   ID_H, R_H, T_H = HMAC_K(d1 | R_A | R_H | ID_H)
+   ARM  -> HEAD : M3 CONFIRM    T_A = HMAC_K(d2 | R_H | R_A | ID_H)
+   HEAD -> ARM  : M4 RESULT     code (0 accepted, else the refusal code)
+   both         : SK = HMAC_K(d3 | R_A | R_H | ID_H) -> session key port
+
+The same RTL serves both ends; the ROLE parameter selects HEAD (responder)
+or ARM (initiator). Each message is one ``puf_link`` DATA frame, carried by
+the link's client streams (link specification, section 4). A factory-only
+PROVISION exchange carries ID_H and K from an unprovisioned head to the arm
+(section 7).
+
+::
+
+                   +----------------------------------------------------------+
+   Wishbone <----->| puf_auth_host_if --> puf_auth_csr (config, status, counters,
+                   |                       IRQ, KEY words, PROV_K)             |
+                   |                          |  ctrl / status                 |
+   lnk_rx_* ------>|  puf_auth_fsm  <---------+                                |
+   lnk_tx_* <------|  (protocol sequencer, RX parser, TX builder, timers)      |
+   rng_* <-------->|      |  mac start/done       | key load   | lock events   |
+                   |  puf_auth_hmac ------------> puf_auth_keyreg  puf_auth_lock
+                   |   (ipad/opad midstates,        (K)                        |
+                   |    puf_kg_sha256)                                         |
+   key_* <-------->|  puf_auth_keyreg (HEAD: key port)                         |
+   sk_* <--------->|  puf_auth_skreg (session key port)                        |
+                   +----------------------------------------------------------+
+
+The SHA-256 core is the key generator's ``puf_kg_sha256`` (key generator
+specification, section 8), instantiated as it is. It stays in the key
+generator's folder (``rtl/keygen/``) for now, with its package
+``puf_keygen_pkg``; the file list of ``puf_auth`` lists both files.
+
+2. Parameters
+=============
+
+=========  =======  ===========================================================
+parameter  default  range and meaning
+=========  =======  ===========================================================
+ROLE       0        0: HEAD (responder), 1: ARM (initiator); any other value
+                    stops elaboration (``$fatal`` in the top level)
+=========  =======  ===========================================================
+
+3. Ports of ``puf_auth``
+========================
+
+==================  =====  =====  =============================================================
+port                dir    width  meaning
+==================  =====  =====  =============================================================
+clk_i               in     1      the single clock (400 MHz target)
+rst_ni              in     1      active-low reset, asynchronous assert, synchronous deassert
+wb_cyc_i            in     1      Wishbone B4 pipelined slave (section 11)
+wb_stb_i            in     1
+wb_we_i             in     1
+wb_adr_i            in     12     byte address; bits [1:0] ignored
+wb_dat_i            in     32
+wb_sel_i            in     4
+wb_dat_o            out    32     from a flop
+wb_ack_o            out    1      from a flop
+wb_err_o            out    1      from a flop
+wb_stall_o          out    1      constant 0
+irq_o               out    1      from a flop (section 12)
+lnk_tx_valid_o      out    1      to ``cli_tx_valid_i`` of ``puf_link``; from flops
+lnk_tx_ready_i      in     1      from ``cli_tx_ready_o``
+lnk_tx_data_o       out    8      to ``cli_tx_data_i``; from flops
+lnk_tx_last_o       out    1      to ``cli_tx_last_i``; from flops
+lnk_tx_done_i       in     1      from ``cli_tx_done_o``: one strobe per message
+lnk_tx_status_i     in     4      from ``cli_tx_status_o``: 0 sent, else the link's code
+lnk_rx_valid_i      in     1      from ``cli_rx_valid_o``
+lnk_rx_ready_o      out    1      to ``cli_rx_ready_i``; from flops
+lnk_rx_data_i       in     8      from ``cli_rx_data_o``
+lnk_rx_last_i       in     1      from ``cli_rx_last_o``
+key_valid_i         in     1      HEAD: ``key_valid_o`` of ``puf_keygen``; ARM: ignored
+key_i               in     256    HEAD: ``key_o`` of ``puf_keygen`` (byte 0 of K in 255:248)
+key_ack_o           out    1      HEAD: from a flop, one cycle per key taken; ARM: 0
+rng_valid_i         in     1      rng stream: 32 random bits per transfer
+rng_ready_o         out    1      from flops: high in every cycle of the RNG step
+rng_data_i          in     32
+alarm_i             in     1      health alarm, a level from a flop
+selftest_fail_i     in     1      self-test failure, a level from a flop
+provision_en_i      in     1      PROVISION allowed (HEAD; a level, tied to a one-time
+                                  "unprovisioned" bit); ARM: ignored
+id_h_i              in     64     HEAD: the head's identity ID_H (a constant or from fuses);
+                                  ARM: ignored
+sk_valid_o          out    1      from a flop: ``sk_o`` holds a session key
+sk_o                out    256    from a flop; 0 while ``sk_valid_o`` is low (section 10)
+sk_ack_i            in     1      consumer acknowledge: with ``sk_valid_o``, clears the key
+==================  =====  =====  =============================================================
+
+A transfer on a stream is a cycle with valid and ready both high. No output
+depends combinationally on an input. The ``lnk_*`` ports connect one to one
+to the ``cli_*`` ports of a ``puf_link`` on the same clock, whose ROUTE
+setting selects the client streams and whose MAX_PAYLOAD is at least 57.
+
+4. Conventions and constants
+============================
+
+* A multi-byte value goes on the wire and into HMAC most significant byte
+  first. A 128-bit nonce R is bytes R[127:120], R[119:112], ..., R[7:0];
+  ID_H is ``id_h_i[63:56]`` first; K, a MAC and SK are 32 bytes with byte 0
+  in bits 255:248 (the layout of ``key_i`` and of the SHA-256 digest, H0 in
+  255:224).
+* A nonce is four rng transfers: the first word gives bits 127:96, the
+  fourth bits 31:0.
+* ``|`` is concatenation of byte strings.
+
+==========  =====  ===========================================================
+constant    value  use
+==========  =====  ===========================================================
+T_CHAL      0x11   type byte of M1 CHALLENGE
+T_RESP      0x12   type byte of M2 RESPONSE
+T_CONF      0x13   type byte of M3 CONFIRM
+T_RESULT    0x14   type byte of M4 RESULT (also every refusal)
+T_PROV_REQ  0x21   type byte of P1 PROVISION request
+T_PROV_KEY  0x22   type byte of P2 PROVISION answer
+d1          0xD1   domain byte of T_H
+d2          0xD2   domain byte of T_A
+d3          0xD3   domain byte of SK
+==========  =====  ===========================================================
+
+5. Messages
+===========
+
+Every message is one DATA frame payload, delivered whole by the link. Its
+first byte is the type; each type has exactly one length. A received message
+whose type is not the one the receiver waits for, or whose length is not its
+type's, is *malformed* (code FORMAT).
+
+===========  =========  ======  ===========================================================
+message      direction  length  bytes (offset: content)
+===========  =========  ======  ===========================================================
+M1 CHAL      ARM->HEAD  17      0: 0x11; 1..16: R_A
+M2 RESP      HEAD->ARM  57      0: 0x12; 1..8: ID_H; 9..24: R_H; 25..56: T_H
+M3 CONF      ARM->HEAD  33      0: 0x13; 1..32: T_A
+M4 RESULT    HEAD->ARM  2       0: 0x14; 1: code (0 accepted; else section 9, in bits 3:0,
+                                bits 7:4 zero)
+P1 PROV_REQ  ARM->HEAD  1       0: 0x21
+P2 PROV_KEY  HEAD->ARM  41      0: 0x22; 1..8: ID_H; 9..40: K
+===========  =========  ======  ===========================================================
+
+A RESULT with a code byte above 15 is taken as code REFUSED with the
+remote code field set to its bits 3:0.
+
+6. Cryptography
+===============
+
+6.1 MACs and session key
+------------------------
+
+Each MAC input is 41 bytes, one domain byte and three fields:
+
+======  ===============================  ==========================================
+value   HMAC-SHA-256 with key K over     bytes
+======  ===============================  ==========================================
+T_H     d1 | R_A | R_H | ID_H            0: 0xD1; 1..16: R_A; 17..32: R_H; 33..40: ID_H
+T_A     d2 | R_H | R_A | ID_H            0: 0xD2; 1..16: R_H; 17..32: R_A; 33..40: ID_H
+SK      d3 | R_A | R_H | ID_H            0: 0xD3; 1..16: R_A; 17..32: R_H; 33..40: ID_H
+======  ===============================  ==========================================
+
+HMAC is that of FIPS 198-1 with SHA-256 (block 64 bytes), so the values are
+exactly Python's ``hmac.new(K, msg, hashlib.sha256).digest()``. The three
+domain bytes keep the three values apart: a T_H can never be reflected as a
+T_A, and SK is never a value that was on the wire.
+
+6.2 HMAC engine
+---------------
+
+K is 32 bytes, so the HMAC key block is K followed by 32 zero bytes. At each
+key load (section 8) the engine computes, with the SHA-256 core from the
+IV, the two midstates
+
+* ``MID_I`` = chaining value after the block (K XOR 0x36..36) | 0x36 x 32,
+* ``MID_O`` = chaining value after the block (K XOR 0x5C..5C) | 0x5C x 32,
+
+and holds them until zeroized. A MAC over a 41-byte message m is then two
+blocks:
+
+1. inner: start from ``MID_I``, block = m (bytes 0..40) | 0x80 (byte 41) |
+   14 zero bytes (42..55) | the 8-byte bit length (64 + 41) x 8 = 840 =
+   00 00 00 00 00 00 03 48 (56..63);
+2. outer: start from ``MID_O``, block = inner digest (32 bytes) | 0x80 |
+   23 zero bytes | 00 00 00 00 00 00 03 00 ((64 + 32) x 8 = 768).
+
+The outer digest is the MAC. Block words are taken big-endian (bytes
+4i..4i+3 form word i, byte 4i in bits 31:24).
+
+6.3 Comparison
+--------------
+
+A received tag (T_H at ARM, T_A at HEAD) is compared with the computed one
+over all 32 bytes in one cycle (the OR of the XOR of all 256 bits, into a
+flop): the compare takes the same cycle count whatever bytes differ, and the
+received tag is never sent back or shown.
+
+6.4 Worked example
+------------------
+
+T_H, T_A and SK computed with Python 3's ``hmac`` and ``hashlib`` modules
+(``hmac.new(K, msg, hashlib.sha256).hexdigest()``) from these inputs; the
+midstates (H0 first) and the inner digest of T_H with a plain Python SHA-256
+compression function written to FIPS 180-4, whose outer block from MID_O
+gave the same T_H as ``hmac``:
+
+===========  ==================================================================
+value        hexadecimal bytes, first byte first
+===========  ==================================================================
+K            000102030405060708090a0b0c0d0e0f101112131415161718191a1b1c1d1e1f
+R_A          00112233445566778899aabbccddeeff
+R_H          0f1e2d3c4b5a69788796a5b4c3d2e1f0
+ID_H         0123456789abcdef
+T_H          377d0e225e805bc2149f061d5894f91ba80745ace63892df8add228fbd57e55e
+T_A          304ba0b103f198e2993cd7636312560f81bd9481a3875e6ace355a31e471f4da
+SK           13c8b40109aff991f2005a53e2e58ce7fb5d3535df1dd726aecd194ad4606fd7
+MID_I        82a26513761c632fbc26416e638933010a68c71d1fe0fa8dae920cf900f3f280
+MID_O        2367d3671fd96f8babce4f4dfcaef265bc99abd9c4550ac474cb6365b8eef166
+inner (T_H)  a22d1885897e3d5ca2ab0be8ec844252e9b903e73b0f2e4b87838b215f15c5a0
+===========  ==================================================================
+
+The messages of that session:
+
+::
+
+   M1 (17) 11 00112233445566778899aabbccddeeff
+   M2 (57) 12 0123456789abcdef 0f1e2d3c4b5a69788796a5b4c3d2e1f0
+              377d0e225e805bc2149f061d5894f91ba80745ace63892df8add228fbd57e55e
+   M3 (33) 13 304ba0b103f198e2993cd7636312560f81bd9481a3875e6ace355a31e471f4da
+   M4 (2)  14 00
+
+With this K, ``key_i`` = ``256'h0001_0203_..._1e1f`` (byte 0x00 in bits 255:248),
+the ARM writes ``KEY[0] = 0x00010203`` ... ``KEY[7] = 0x1c1d1e1f``, and
+``id_h_i`` = ``64'h0123_4567_89ab_cdef``.
+
+7. Protocol sequencer
+=====================
+
+7.1 Steps
+---------
+
+The sequencer (``puf_auth_fsm``) is one state machine; the steps below are
+its states (``auth_state_e``, readable in STATUS.STATE). Every wait has a
+timeout except IDLE and MID (bounded by the hardware, section 13).
+
+=====  ==========  ==============================================================
+value  state       activity
+=====  ==========  ==============================================================
+0      IDLE        not in a session; takes RX messages (HEAD: while CONFIG.EN;
+                   ARM: always, and drops them)
+1      DECIDE      HEAD: one cycle after a message received in IDLE
+2      RNG         ``rng_ready_o`` high; four transfers form the own nonce;
+                   RNG_TIMEOUT
+3      TX          offers the message in the TX register, one byte per transfer;
+                   MSG_TIMEOUT
+4      TX_WAIT     waits for ``lnk_tx_done_i``; MSG_TIMEOUT
+5      RX          ``lnk_rx_ready_o`` high, takes one whole message; MSG_TIMEOUT
+6      KEY_WAIT    ARM: waits for CTRL.KEY_DONE; KEY_TIMEOUT
+7      MID         waits for the midstates (key load in progress)
+8      MAC         one MAC in the HMAC engine
+9      CMP         one cycle: the received tag against the computed MAC
+10     END         one cycle: code, counters, lockout, zeroization
+=====  ==========  ==============================================================
+
+The wait counter restarts at 0 on entry to every state with a timeout and
+counts the cycles spent in it; the state times out in the cycle in which the
+counter equals the timeout register's value (so a wait lasts at most that
+many cycles plus one).
+
+7.2 HEAD (ROLE 0)
+-----------------
+
+In IDLE with CONFIG.EN = 1 the HEAD takes any message. At its last byte it
+goes to DECIDE, which acts on the first matching row:
+
+====  =====================================  =====================================
+row   condition                              action
+====  =====================================  =====================================
+1     type 0x11 or 0x21 and length right,    send RESULT(ALARM), end ALARM
+      ``alarm_i`` high
+2     same, ``selftest_fail_i`` high         send RESULT(SELFTEST), end SELFTEST
+3     same, lockout running                  send RESULT(LOCKED), end LOCKED
+4     type 0x21, ``provision_en_i`` low      send RESULT(PROV_DENIED), end PROV_DENIED
+5     same (0x11 or 0x21), no K taken        send RESULT(NOKEY), end NOKEY
+      since the last zeroization of K
+6     type 0x21                              send P2 (ID_H from ``id_h_i``, K); end 0
+                                             if its status is 0, else LINK
+7     type 0x11                              start a session: R_A from the message,
+                                             ID_H from ``id_h_i``; clear the
+                                             session key port; go to RNG
+8     anything else                          send RESULT(FORMAT), end FORMAT
+====  =====================================  =====================================
+
+"send X, end C": the message goes through TX and TX_WAIT; the session ends
+with code C whatever the link's status (a link failure of a refusal is only
+counted by the link). While a RESULT with a code not 0 is being sent (a
+*refusal*: DECIDE rows 1 to 5 and 8, steps 5 and 6 below) only CTRL.ABORT,
+CTRL.CLEAR and the timeout of section 7.4 apply, so an alarm does not stop
+its own refusal; ``alarm_i`` and ``selftest_fail_i`` still zeroize as in
+section 10.
+
+A session (row 7) then runs:
+
+1. RNG: R_H from four rng words. Timeout: end TIMEOUT_RNG.
+2. MID: until the midstates are valid (only while a key load is running).
+3. MAC T_H; the TX register is loaded with M2.
+4. TX M2, TX_WAIT: status not 0 ends LINK (STATUS.LINK_CODE = status);
+   timeout ends TIMEOUT_MSG.
+5. RX M3: timeout ends TIMEOUT_MSG. Type 0x13 with 33 bytes: T_A into the tag
+   register; anything else: send RESULT(FORMAT), end FORMAT.
+6. MAC T_A', then CMP. Mismatch: send RESULT(MAC), end MAC.
+7. Match: TX RESULT(0), TX_WAIT. Status not 0: end LINK, no session key.
+8. MAC SK; SK into the session key port; end 0.
+
+The HEAD keeps K and the midstates from one session to the next.
+
+7.3 ARM (ROLE 1)
+----------------
+
+In IDLE the ARM takes and drops every message (a late or stray frame cannot
+stall the link). A CTRL write with START or PROVISION accepted in cycle A
+acts at the edge closing A+1; STATUS.BUSY is high from cycle A+1. The first
+matching of ALARM (``alarm_i``), SELFTEST (``selftest_fail_i``), LOCKED
+sends the sequencer to END with that code, without a message. Otherwise the
+session key port is cleared and the sequencer goes to RNG (START) or to TX
+with P1 loaded (PROVISION):
+
+Session (START):
+
+1. RNG: R_A. Timeout: end TIMEOUT_RNG.
+2. TX M1, TX_WAIT (LINK, TIMEOUT_MSG as at the HEAD).
+3. RX M2 (timeout TIMEOUT_MSG). Type 0x12 with 57 bytes: ID_H, R_H, T_H kept
+   (ID_H readable in ID_H_LO/HI); IRQ cause ID_RX; go to KEY_WAIT. Type 0x14
+   with 2 bytes: end REFUSED, STATUS.REMOTE = its code. Anything else: end
+   FORMAT.
+4. KEY_WAIT: the processor looks ID_H up, writes KEY[0..7] and CTRL.KEY_DONE
+   (or CTRL.ABORT for an unknown head). Timeout: end TIMEOUT_KEY. KEY_DONE
+   starts the key load.
+5. MID, MAC T_H', CMP. Mismatch: end MAC (nothing is sent; the head times
+   out).
+6. MAC T_A; TX M3, TX_WAIT.
+7. RX M4 (timeout TIMEOUT_MSG). Type 0x14, 2 bytes: code 0: go on; else end
+   REFUSED with STATUS.REMOTE = code. Anything else: end FORMAT.
+8. MAC SK; SK into the session key port; end 0.
+
+Provisioning (PROVISION): TX P1, TX_WAIT; RX: type 0x22 with 41 bytes: ID_H
+into ID_H_LO/HI, K into PROV_K[0..7], end 0; type 0x14 with 2 bytes: end
+REFUSED with REMOTE; else FORMAT.
+
+The ARM zeroizes K and the midstates at every END.
+
+7.4 Events in any state
+-----------------------
+
+Checked every cycle outside IDLE, DECIDE and END, in this order, before the
+state's own event (a refusal being sent: section 7.2):
+
+=========================  ==================================================
+event                      effect
+=========================  ==================================================
+``alarm_i`` high           end ALARM (no message sent)
+``selftest_fail_i`` high   end SELFTEST (no message sent)
+CTRL.ABORT or CTRL.CLEAR   end ABORT (no message sent)
+the state's timeout        end TIMEOUT_RNG / TIMEOUT_MSG / TIMEOUT_KEY
+=========================  ==================================================
+
+An end in TX leaves a message half offered: the link drops a partial
+message only at its own reset, so an integrator resets or disables the link
+after an ABORT or ALARM in TX (the link's status then reports DISABLED).
+The sequencer does not wait for the strobe of a message it abandoned; a
+strobe that comes in another state is ignored.
+
+7.5 END
+-------
+
+In END (one cycle) with code C:
+
+* STATUS.CODE = C; IRQ DONE if C = 0, ERROR otherwise;
+* C = 0: OK_COUNT + 1 and CONSEC = 0 for a session; PROV_COUNT + 1 for a
+  provisioning (CONSEC unchanged);
+* C != 0: FAIL_COUNT + 1; when C *counts* (section 9), CONSEC + 1 and the
+  lockout rule of section 9.2;
+* the session state is zeroized (section 10).
+
+All counters saturate at their all-ones value.
+
+8. Key
+======
+
+HEAD: K is taken from the key port when ``key_valid_i`` is high, the
+sequencer is in IDLE, no key load is running, ``key_ack_o`` is low and
+``alarm_i`` and ``selftest_fail_i`` are low: K loads into the key register
+at that edge, ``key_ack_o`` is high in the next cycle (the key generator
+clears its port at that edge) and the midstate computation starts. A new key
+replaces the old one.
+
+ARM: KEY[0..7] writes go straight into the key register (KEY[i] = bytes
+4i..4i+3 of K, byte 4i in bits 31:24), accepted only in KEY_WAIT. CTRL.KEY_DONE
+in KEY_WAIT starts the midstate computation.
+
+The key load takes two SHA-256 blocks (section 13); STATUS.KEY_LOADED is 1
+once both midstates are valid and 0 after a zeroization of K. K and the
+midstates are readable by no register.
+
+9. Codes, lockout
+=================
+
+9.1 Codes
+---------
+
+====  ============  ======  =========================================================
+code  name          counts  cause
+====  ============  ======  =========================================================
+0     OK            --      session (or provisioning) completed
+1     MAC           yes     received tag differs from the computed MAC
+2     FORMAT        yes     malformed message (type or length)
+3     LINK          yes     a message's link status was not 0 (STATUS.LINK_CODE)
+4     TIMEOUT_MSG   yes     MSG_TIMEOUT in RX or TX_WAIT
+5     TIMEOUT_RNG   yes     RNG_TIMEOUT in RNG
+6     TIMEOUT_KEY   yes     ARM: KEY_TIMEOUT in KEY_WAIT
+7     NOKEY         no      HEAD: request with no K loaded
+8     LOCKED        no      request during a lockout
+9     ALARM         no      ``alarm_i`` high
+10    SELFTEST      no      ``selftest_fail_i`` high
+11    PROV_DENIED   yes     HEAD: PROVISION with ``provision_en_i`` low
+12    REFUSED       yes     ARM: the head answered RESULT with a code not 0
+13    ABORT         no      CTRL.ABORT or CTRL.CLEAR during a session
+====  ============  ======  =========================================================
+
+Codes 14 and 15 are not used.
+
+9.2 Lockout
+-----------
+
+CONSEC counts consecutive counting failures (reset 0, cleared by a session
+with code 0 and by reset only). At an END whose code counts, CONSEC becomes
+n = CONSEC + 1 (saturating at 255); if n >= FAIL_LIMIT a lockout starts:
+
+* LOCK_LEFT = LOCK_BASE x 2^min(n - FAIL_LIMIT, LOCK_SHIFT_MAX) ticks, one
+  tick = 1,024 cycles (the tick prescaler restarts at the lockout's start);
+* LOCK_COUNT + 1, IRQ cause LOCK;
+* K, midstates and the session key port are zeroized.
+
+With the reset values (FAIL_LIMIT 3, LOCK_BASE 256, LOCK_SHIFT_MAX 6) the
+third consecutive failure locks for 256 ticks (262,144 cycles, 655 us at
+400 MHz), the fourth for 512, ..., the ninth and every later one for 16,384
+ticks (16,777,216 cycles, 42 ms). LOCK_LEFT counts down one per tick; the
+lockout runs while LOCK_LEFT is not 0 (STATUS.LOCKED). A failure ending
+during a lockout replaces LOCK_LEFT with its new length. During a lockout
+every request is refused with LOCKED (not counting, so it neither extends
+nor ends the lockout). Only the time or a reset ends a lockout; CTRL.CLEAR
+does not. The HEAD needs a new key from the key generator after a lockout.
+
+10. Session key port and zeroization
+====================================
+
+``puf_auth_skreg`` holds the only copy of SK. It loads at the edge closing
+the MAC SK step (``sk_valid_o`` high from the next cycle) and clears
+(``sk_valid_o`` low, ``sk_o`` = 0) at an edge with ``sk_valid_o & sk_ack_i``,
+at a session's start (HEAD: DECIDE row 7; ARM: the START), at CLEAR, lockout
+start, ``alarm_i`` or ``selftest_fail_i`` high, and reset. No register reads
+SK; STATUS.SK_VALID shows ``sk_valid_o``. SK is loaded only in the MAC SK step,
+which follows only a matching CMP (and, at the HEAD, a RESULT(0) sent with
+status 0; at the ARM, a RESULT(0) received).
+
+============================  ===  ====  ======  =======  ===  ======
+zeroized at                   K    MID   NONCE   SESSION  SK   PROV_K
+============================  ===  ====  ======  =======  ===  ======
+reset                         yes  yes   yes     yes      yes  yes
+CTRL.CLEAR                    yes  yes   yes     yes      yes  yes
+lockout start                 yes  yes   yes     yes      yes  no
+``alarm_i`` or                yes  yes   yes     yes      yes  no
+``selftest_fail_i`` (every
+cycle while high)
+END of every session          ARM  ARM   yes     yes      no   no
+read of PROV_K[7]             no   no    no      no       no   yes
+============================  ===  ====  ======  =======  ===  ======
+
+MID: both midstates; NONCE: R_A and R_H; SESSION: the received-tag
+register, the inner digest, the TX and RX message registers and the SHA-256
+core's state (its zeroize input). ID_H (public) is not zeroized.
+
+11. Host interface and register map
+===================================
+
+11.1 Wishbone
+-------------
+
+32-bit Wishbone B4 pipelined slave as the other blocks': a request is
+accepted in a cycle with ``cyc & stb`` (``wb_stall_o`` is 0); each accepted
+request gets exactly one ACK or ERR, registered, in the next cycle, in
+order, at full rate. ``wb_dat_o`` is a flop: the read data of an ACKed read,
+0 otherwise. An ERR has no effect. CTRL actions are registered: they act at
+the edge closing the cycle after the write's acceptance.
+
+11.2 Registers
+--------------
+
+==============  ===========  ======  ==========================================================
+offset          name         access  fields (reset value 0 unless noted)
+==============  ===========  ======  ==========================================================
+0x000           ID           RO      0x4155_0100 ("AU", version 1.0)
+0x004           PARAM        RO      [0] ROLE, [15:8] protocol version 1
+0x010           CTRL         W       [0] START (ARM), [1] PROVISION (ARM), [2] KEY_DONE
+                                     (ARM), [3] ABORT, [4] CLEAR; reads 0
+0x014           STATUS       RO      [0] BUSY (not IDLE, or a START or
+                                     PROVISION pending), [1] KEY_LOADED, [2] SK_VALID,
+                                     [3] LOCKED, [4] ROLE, [7:5] 0, [11:8] CODE (of the
+                                     last END), [15:12] REMOTE (ARM), [19:16] LINK_CODE (the
+                                     last non-zero link status), [24:20] STATE
+0x018           IRQ_STATUS   RW1C    [0] DONE, [1] ERROR, [2] ID_RX, [3] LOCK
+0x01C           IRQ_ENABLE   RW      [3:0]
+0x020           CONFIG       RW      [0] EN (HEAD: answer messages)
+0x024           MSG_TIMEOUT  RW      [31:0] cycles, reset 0x0010_0000
+0x028           RNG_TIMEOUT  RW      [31:0] cycles, reset 0x0000_1000
+0x02C           KEY_TIMEOUT  RW      [31:0] cycles, reset 0x0100_0000
+0x030           LOCK_CFG     RW      [7:0] FAIL_LIMIT reset 3, [11:8] LOCK_SHIFT_MAX reset 6,
+                                     [31:16] LOCK_BASE reset 0x0100 (ticks)
+0x034           LOCK_LEFT    RO      [31:0] ticks left
+0x038           ID_H_LO      RO      ID_H[31:0] (HEAD: ``id_h_i``; ARM: last received)
+0x03C           ID_H_HI      RO      ID_H[63:32]
+0x040           OK_COUNT     RO      [31:0] sessions with code 0
+0x044           FAIL_COUNT   RO      [31:0] sessions with a code not 0
+0x048           CONSEC       RO      [7:0] consecutive counting failures
+0x04C           LOCK_COUNT   RO      [31:0] lockouts started
+0x050           PROV_COUNT   RO      [31:0] provisionings with code 0
+0x080 + 4i      KEY[i]       W       ARM only, i = 0..7: K bytes 4i..4i+3; KEY_WAIT only
+0x0A0 + 4i      PROV_K[i]    RO      ARM only, i = 0..7: K of the last P2; a read of
+                                     PROV_K[7] clears all eight (section 15)
+==============  ===========  ======  ==========================================================
+
+11.3 Wishbone ERR cases
+-----------------------
+
+* unmapped address (holes; KEY and PROV_K in the HEAD role);
+* a write with ``sel != 4'hF``; a write to a RO register; a read of KEY[i];
+* CTRL with START or PROVISION while BUSY or in the HEAD role, or with both
+  set; CTRL with KEY_DONE outside KEY_WAIT; a KEY[i] write outside
+  KEY_WAIT;
+* a write to CONFIG, MSG_TIMEOUT, RNG_TIMEOUT, KEY_TIMEOUT or LOCK_CFG while
+  BUSY; a write of 0 to a timeout register, of 0 to FAIL_LIMIT or of 0 to
+  LOCK_BASE.
+
+12. Interrupt
+=============
+
+``irq_o`` is a flop: the OR of ``IRQ_STATUS & IRQ_ENABLE`` from the
+next-state values. DONE: an END with code 0; ERROR: an END with another
+code; ID_RX: ARM, M2 received (KEY_WAIT entered); LOCK: a lockout started. A
+cause raised at the edge of a write-1-to-clear of the same bit stays set.
+
+13. Performance and cycle budget
+================================
+
+The SHA-256 core takes 68 cycles from its start strobe to its done strobe,
+with a new start allowed in the done cycle (key generator specification,
+section 8). A key load and a MAC are each two blocks, at most 140 cycles
+from the step's first cycle to its last (design figure: 2 x 68 + 4).
+
+HEAD, last byte of M1 (cycle t) to the first byte of M2 offered
+(``lnk_tx_valid_o`` high):
+
+================================  =================
+step                              cycles at most
+================================  =================
+IDLE -> DECIDE -> RNG             2
+RNG (rng stream has data)         5
+MID (key load still running)      140
+MAC T_H, TX register loaded       142
+TX (first byte)                   1
+total                             290 (budget 400)
+================================  =================
+
+HEAD, last byte of M3 to the first byte of M4: RX -> MAC 1, MAC T_A' 142,
+CMP 1, TX 1: 145 (budget 300).
+
+400 MHz on ASAP7 at the slow corner: the SHA-256 core meets it (key
+generator specification, section 8); the compare is an XOR and a 256-input
+OR into a flop; every counter is at most 32 bits.
+
+14. Reset
+=========
+
+``rst_ni`` low resets every flop: IDLE, no K, midstates, nonces, tags or SK,
+counters 0, configuration at its reset values, no lockout, IRQ causes 0.
+CONFIG.EN is 0 after reset, so the HEAD answers nothing until its host
+enables it.
+
+15. Provisioning and what it assumes of the factory
+===================================================
+
+P2 carries K in the clear. The HEAD sends it only while ``provision_en_i``
+is high. This is safe only if:
+
+* the integrator ties ``provision_en_i`` to a one-time "unprovisioned" bit
+  (a fuse or OTP bit) that the factory programs right after the arm's
+  database has stored ID_H and K, and that no later operation can clear;
+* a head with that bit still set never leaves the factory, and the factory
+  link is a physically controlled connection with no eavesdropper or
+  man in the middle;
+* the factory arm (and its processor) is trusted: it reads K from PROV_K,
+  stores it with ID_H and then reads PROV_K[7], which clears the copy.
+
+After provisioning the head's ``provision_en_i`` is low and every P1 is
+refused with PROV_DENIED (a counting failure).
+
+16. Units
+=========
+
+=================  =============================================================================
+unit               interface (main signals)
+=================  =============================================================================
+puf_auth_pkg       constants (types, domains, codes, offsets, reset values), ``auth_state_e``,
+                   ``auth_code_e``, the CSR-to-FSM and FSM-to-CSR packed structs
+puf_auth_host_if   Wishbone slave: address decode, ERR rules of section 11.3, registered
+                   ACK/ERR/data; to the CSR: write and read strobes with offset and data
+puf_auth_csr       registers of section 11.2, IRQ; to the FSM: configuration, CTRL strobes;
+                   from the FSM: status, END events, ID_H, PROV_K
+puf_auth_fsm       the sequencer of section 7: RX parser (shift register), TX register,
+                   nonces, received tag, wait counter, compare; link, rng and key-port
+                   handshakes; MAC requests to the HMAC engine; SK load strobe
+puf_auth_keyreg    K: load from ``key_i`` (HEAD) or KEY word writes (ARM); zeroize
+puf_auth_hmac      midstates and MACs over ``puf_kg_sha256``: ``key_load``,
+                   ``mac_start`` with domain and three fields, ``mac_done``, ``mac``;
+                   ``ready``, ``mid_valid``; zeroize
+puf_auth_lock      CONSEC, lockout length and LOCK_LEFT with the tick prescaler
+puf_auth_skreg     the session key port of section 10
+puf_auth           top level: ROLE check, instances
+=================  =============================================================================
+
+Checkers (``rtl/auth/checkers``, bound by ``puf_auth_bind``) assert the
+stream handshakes (valid and payload held until ready on the TX stream, one
+strobe awaited per message, rng and RX ready only in their states), that SK
+loads only after a matching compare, that no register read returns K, the
+midstates or SK, and that CMP lasts one cycle.
