@@ -365,7 +365,10 @@ counter ``k`` (reset 0); at every edge::
   else:                 k = k + 1
 
 A new level of ``s`` passes once it has held for FILTER + 1 consecutive
-cycles; a pulse of FILTER cycles or fewer is removed. FILTER is a register, 0
+cycles; a pulse of FILTER cycles or fewer is removed when it stands apart
+from the line's edges. A pulse that touches an edge is not removed but moves
+that edge by up to its width (it delays the edge, or advances it), as with
+any filter; section 7.5 counts it in the margin. FILTER is a register, 0
 to 15 (0: no filtering, one cycle of delay). Both edge directions are delayed
 alike, so edge intervals are preserved; the total delay wire to ``f`` is
 ``3 + FILTER`` cycles. An *edge* is a cycle in which ``f`` has a new value.
@@ -468,6 +471,16 @@ seen through synchronizer and filter varies by one more cycle either way
 * Hunt: ``H / r`` lies within 0.91 H .. 1.11 H; the hunt window
   0.75 H .. 1.25 H leaves about 0.14 H for sampling and rise time, which at
   the smallest half-bit (H = 8 cycles, BIT_CYCLES = 16) is one cycle.
+* Margin budget at the highest rate (h = 8 cycles, 0.5 h = 4 cycles): each
+  interval can be off by one cycle of sampling (plus one where the
+  synchronizer's first flop resolves late), by the rise time where it ends
+  on a rising edge, and by the width of a glitch that touches one of its two
+  edges. With a 2 ns rise (0.8 cycle at 400 MHz) and a glitch of one cycle
+  beside a rising edge the sum reaches 3 to 3.5 cycles, close to the class
+  boundary: at clk/16 glitches that touch edges must stay well under one
+  cycle, or the bit rate lower (at BIT_CYCLES 40 the boundary is 10 cycles
+  away). The thresholds are rounded down (``floor``), so an interval up to one
+  cycle short of the midpoint between two classes goes to the longer one.
 * Lock: S/4 is the sender's half-bit in receiver cycles, so r drops out of
   the decision: HALF, FULL and LONG are judged at plus or minus 0.5 h around
   h, 2h and 3h. Each interval is measured from the previous edge
