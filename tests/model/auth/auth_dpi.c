@@ -6,6 +6,10 @@
 #include "auth_ref.h"
 #include "svdpi.h"
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 static void vec_to_bytes(const svBitVecVal *vec, unsigned nbytes, uint8_t *out) {
   for (unsigned i = 0; i < nbytes; i++) {
     unsigned bit = 8 * (nbytes - 1 - i);
@@ -52,3 +56,7 @@ int auth_dpi_lock_ticks(int n, int fail_limit, int lock_base, int lock_shift_max
   return (int)auth_lock_ticks((uint32_t)n, (uint32_t)fail_limit, (uint32_t)lock_base,
                               (uint32_t)lock_shift_max);
 }
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,9 @@
+--timescale 1ns/1ps
+--top-module tb_auth_hmac
+rtl/keygen/puf_keygen_pkg.sv
+rtl/keygen/puf_kg_sha256.sv
+rtl/auth/puf_auth_pkg.sv
+rtl/auth/puf_auth_hmac.sv
+tests/tb/auth/unit/hmac/tb_auth_hmac.sv
+tests/model/auth/auth_ref.c
+tests/model/auth/auth_dpi.c
