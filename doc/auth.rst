@@ -158,8 +158,8 @@ P1 PROV_REQ  ARM->HEAD  1       0: 0x21
 P2 PROV_KEY  HEAD->ARM  41      0: 0x22; 1..8: ID_H; 9..40: K
 ===========  =========  ======  ===========================================================
 
-A RESULT with a code byte above 15 is taken as code REFUSED with the
-remote code field set to its bits 3:0.
+The ARM takes a RESULT with a code byte above 15 as a refusal (REFUSED)
+with STATUS.REMOTE set to the byte's bits 3:0.
 
 6. Cryptography
 ===============
@@ -265,7 +265,8 @@ value  state       activity
 =====  ==========  ==============================================================
 0      IDLE        not in a session; takes RX messages (HEAD: while CONFIG.EN;
                    ARM: always, and drops them)
-1      DECIDE      HEAD: one cycle after a message received in IDLE
+1      DECIDE      one cycle after the last byte of a message taken in IDLE
+                   (HEAD) or RX (both roles): acts on the message
 2      RNG         ``rng_ready_o`` high; four transfers form the own nonce;
                    RNG_TIMEOUT
 3      TX          offers the message in the TX register, one byte per transfer;
@@ -273,7 +274,8 @@ value  state       activity
 4      TX_WAIT     waits for ``lnk_tx_done_i``; MSG_TIMEOUT
 5      RX          ``lnk_rx_ready_o`` high, takes one whole message; MSG_TIMEOUT
 6      KEY_WAIT    ARM: waits for CTRL.KEY_DONE; KEY_TIMEOUT
-7      MID         waits for the midstates (key load in progress)
+7      MID         waits for the midstates and an idle HMAC engine (key load
+                   in progress)
 8      MAC         one MAC in the HMAC engine
 9      CMP         one cycle: the received tag against the computed MAC
 10     END         one cycle: code, counters, lockout, zeroization
@@ -323,8 +325,8 @@ A session (row 7) then runs:
 3. MAC T_H; the TX register is loaded with M2.
 4. TX M2, TX_WAIT: status not 0 ends LINK (STATUS.LINK_CODE = status);
    timeout ends TIMEOUT_MSG.
-5. RX M3: timeout ends TIMEOUT_MSG. Type 0x13 with 33 bytes: T_A into the tag
-   register; anything else: send RESULT(FORMAT), end FORMAT.
+5. RX M3: timeout ends TIMEOUT_MSG. At DECIDE: type 0x13 with 33 bytes: T_A
+   into the tag register; anything else: send RESULT(FORMAT), end FORMAT.
 6. MAC T_A', then CMP. Mismatch: send RESULT(MAC), end MAC.
 7. Match: TX RESULT(0), TX_WAIT. Status not 0: end LINK, no session key.
 8. MAC SK; SK into the session key port; end 0.
@@ -340,7 +342,8 @@ acts at the edge closing A+1; STATUS.BUSY is high from cycle A+1. The first
 matching of ALARM (``alarm_i``), SELFTEST (``selftest_fail_i``), LOCKED
 sends the sequencer to END with that code, without a message. Otherwise the
 session key port is cleared and the sequencer goes to RNG (START) or to TX
-with P1 loaded (PROVISION):
+with P1 loaded (PROVISION). STATUS.REMOTE is cleared at every START or
+PROVISION.
 
 Session (START):
 
@@ -348,8 +351,8 @@ Session (START):
 2. TX M1, TX_WAIT (LINK, TIMEOUT_MSG as at the HEAD).
 3. RX M2 (timeout TIMEOUT_MSG). Type 0x12 with 57 bytes: ID_H, R_H, T_H kept
    (ID_H readable in ID_H_LO/HI); IRQ cause ID_RX; go to KEY_WAIT. Type 0x14
-   with 2 bytes: end REFUSED, STATUS.REMOTE = its code. Anything else: end
-   FORMAT.
+   with 2 bytes and a code byte not 0: end REFUSED, STATUS.REMOTE = bits 3:0
+   of the code byte. Anything else (a RESULT(0) included): end FORMAT.
 4. KEY_WAIT: the processor looks ID_H up, writes KEY[0..7] and CTRL.KEY_DONE
    (or CTRL.ABORT for an unknown head). Timeout: end TIMEOUT_KEY. KEY_DONE
    starts the key load.
@@ -362,7 +365,7 @@ Session (START):
 
 Provisioning (PROVISION): TX P1, TX_WAIT; RX: type 0x22 with 41 bytes: ID_H
 into ID_H_LO/HI, K into PROV_K[0..7], end 0; type 0x14 with 2 bytes: end
-REFUSED with REMOTE; else FORMAT.
+REFUSED with REMOTE (code byte not 0); else FORMAT.
 
 The ARM zeroizes K and the midstates at every END.
 
@@ -571,25 +574,37 @@ cause raised at the edge of a write-1-to-clear of the same bit stays set.
 
 The SHA-256 core takes 68 cycles from its start strobe to its done strobe,
 with a new start allowed in the done cycle (key generator specification,
-section 8). A key load and a MAC are each two blocks, at most 140 cycles
-from the step's first cycle to its last (design figure: 2 x 68 + 4).
+section 8). The HMAC engine starts each block in the done cycle of the one
+before, so with a key-load or MAC-start strobe in cycle s (engine idle):
 
-HEAD, last byte of M1 (cycle t) to the first byte of M2 offered
-(``lnk_tx_valid_o`` high):
+* key load: blocks start in s and s+68; both midstates are valid (and
+  STATUS.KEY_LOADED is 1) from cycle s+137;
+* MAC: blocks start in s and s+68; the done strobe and the MAC come in cycle
+  s+136, the engine is idle again from s+137.
 
-================================  =================
-step                              cycles at most
-================================  =================
-IDLE -> DECIDE -> RNG             2
-RNG (rng stream has data)         5
-MID (key load still running)      140
-MAC T_H, TX register loaded       142
-TX (first byte)                   1
-total                             290 (budget 400)
-================================  =================
+Both are at most 140 cycles, the figure a unit bench holds them to. The
+sequencer's MAC step raises the start strobe in its first cycle and leaves
+the step in the done cycle.
 
-HEAD, last byte of M3 to the first byte of M4: RX -> MAC 1, MAC T_A' 142,
-CMP 1, TX 1: 145 (budget 300).
+HEAD, last byte of M1 taken in cycle t to the first byte of M2 offered
+(``lnk_tx_valid_o`` high), the rng stream offering data in every cycle and
+the midstates valid:
+
+================================  ===============
+step                              cycles
+================================  ===============
+DECIDE                            t+1
+RNG (four transfers)              t+2 .. t+5
+MID                               t+6
+MAC T_H (start .. done)           t+7 .. t+143
+TX, first byte offered            t+144
+================================  ===============
+
+That is 144 cycles; a key load still running when M1 arrives adds at most
+137 (281 in all). Budget: 400.
+
+HEAD, last byte of M3 taken in cycle t: DECIDE t+1, MAC T_A' t+2 .. t+138,
+CMP t+139, first byte of M4 offered t+140: 140 cycles. Budget: 300.
 
 400 MHz on ASAP7 at the slow corner: the SHA-256 core meets it (key
 generator specification, section 8); the compare is an XOR and a 256-input
@@ -644,6 +659,178 @@ puf_auth_lock      CONSEC, lockout length and LOCK_LEFT with the tick prescaler
 puf_auth_skreg     the session key port of section 10
 puf_auth           top level: ROLE check, instances
 =================  =============================================================================
+
+16.1 Unit contracts
+-------------------
+
+* ``puf_auth_hmac``: a key-load strobe (engine idle) drops ``mid_valid``
+  and computes both midstates from ``keyreg_hmac_key_i``; a MAC-start strobe
+  (engine idle, midstates valid) computes the MAC of domain | first | second
+  | id; timing as in section 13. The key zeroize clears both midstates, the
+  inner digest and the SHA-256 core and stops any block; the session zeroize
+  clears the inner digest and the core and stops a MAC, but not a key load
+  running beside a session (the core then holds only K-derived state, which
+  the key zeroize covers). ``hmac_fsm_mac_o`` is the core's chaining value,
+  valid from the done strobe until the next start or zeroize.
+* ``puf_auth_keyreg``: zeroize wins over a take (``key_i`` whole) and over a
+  word write (KEY[i] into bits 255-32i .. 224-32i); ``present`` is 1 after a
+  take or a word write until the next zeroize.
+* ``puf_auth_lock``: ``lock_start_o`` is combinational from the END cycle's
+  code, so the lockout, its zeroization and the LOCK cause take effect at the
+  END edge.
+* ``puf_auth_skreg``: as section 10; a clear at the load edge wins.
+
+16.2 Unit ports
+---------------
+
+Widths use the package constants (``AU_WORD_W`` 32, ``AU_KEY_W`` 256,
+``AU_NONCE_W`` 128, ``AU_ID_W`` 64, ``AU_KEY_IDX_W`` 3, ``AU_TIMEOUT_W``
+32, ``AU_CONSEC_W`` 8); the packed structs are those of ``puf_auth_pkg``.
+
+``puf_auth_host_if``::
+
+   input                               clk_i
+   input                               rst_ni
+   input                               wb_cyc_i
+   input                               wb_stb_i
+   input                               wb_we_i
+   input  [ 11:0]                      wb_adr_i
+   input  [AU_WORD_W-1:0]              wb_dat_i
+   input  [ 3:0]                       wb_sel_i
+   output [AU_WORD_W-1:0]              wb_dat_o
+   output                              wb_ack_o
+   output                              wb_err_o
+   output                              wb_stall_o
+   input                               csr_host_busy_i
+   input                               csr_host_key_wait_i
+   output auth_csr_req_t               host_csr_req_o
+   input  [AU_WORD_W-1:0]              csr_host_rdata_i
+
+``puf_auth_csr``::
+
+   input                               clk_i
+   input                               rst_ni
+   input  auth_csr_req_t               host_csr_req_i
+   output [ AU_WORD_W-1:0]             csr_host_rdata_o
+   output                              csr_host_busy_o
+   output                              csr_host_key_wait_o
+   output auth_cfg_t                   csr_fsm_cfg_o
+   input  auth_fsm_status_t            fsm_csr_status_i
+   input  [ AU_ID_W-1:0]               fsm_csr_id_h_i
+   input  [ AU_KEY_W-1:0]              fsm_csr_prov_key_i
+   output                              csr_key_wr_o
+   output [AU_KEY_IDX_W-1:0]           csr_key_index_o
+   output [ AU_WORD_W-1:0]             csr_key_wdata_o
+   output auth_lock_cfg_t              csr_lock_cfg_o
+   input                               lock_csr_locked_i
+   input                               lock_csr_start_i
+   input  [ AU_WORD_W-1:0]             lock_csr_left_i
+   input  [ AU_CONSEC_W-1:0]           lock_csr_consec_i
+   input                               hmac_csr_mid_valid_i
+   input                               sk_csr_valid_i
+   output                              irq_o
+
+``puf_auth_fsm``::
+
+   input                               clk_i
+   input                               rst_ni
+   input  auth_cfg_t                   csr_fsm_cfg_i
+   output auth_fsm_status_t            fsm_csr_status_o
+   output [ AU_ID_W-1:0]               fsm_csr_id_h_o
+   output [ AU_KEY_W-1:0]              fsm_csr_prov_key_o
+   input                               lock_fsm_locked_i
+   input                               lock_fsm_start_i
+   output                              lnk_tx_valid_o
+   input                               lnk_tx_ready_i
+   output [ 7:0]                       lnk_tx_data_o
+   output                              lnk_tx_last_o
+   input                               lnk_tx_done_i
+   input  [ 3:0]                       lnk_tx_status_i
+   input                               lnk_rx_valid_i
+   output                              lnk_rx_ready_o
+   input  [ 7:0]                       lnk_rx_data_i
+   input                               lnk_rx_last_i
+   input                               key_valid_i
+   output                              key_ack_o
+   output                              fsm_key_take_o
+   output                              fsm_key_zeroize_o
+   input                               keyreg_fsm_present_i
+   input  [ AU_KEY_W-1:0]              keyreg_fsm_key_i
+   input                               rng_valid_i
+   output                              rng_ready_o
+   input  [ AU_WORD_W-1:0]             rng_data_i
+   input                               alarm_i
+   input                               selftest_fail_i
+   input                               provision_en_i
+   input  [ AU_ID_W-1:0]               id_h_i
+   output                              fsm_hmac_key_load_o
+   output                              fsm_hmac_mac_start_o
+   output [ 7:0]                       fsm_hmac_domain_o
+   output [AU_NONCE_W-1:0]             fsm_hmac_first_o
+   output [AU_NONCE_W-1:0]             fsm_hmac_second_o
+   output [ AU_ID_W-1:0]               fsm_hmac_id_o
+   output                              fsm_hmac_session_zeroize_o
+   input                               hmac_fsm_busy_i
+   input                               hmac_fsm_mid_valid_i
+   input                               hmac_fsm_done_i
+   input  [ AU_KEY_W-1:0]              hmac_fsm_mac_i
+   output                              fsm_sk_load_o
+   output                              fsm_sk_clear_o
+
+``puf_auth_keyreg``::
+
+   input                               clk_i
+   input                               rst_ni
+   input                               fsm_key_take_i
+   input  [ AU_KEY_W-1:0]              key_i
+   input                               csr_key_wr_i
+   input  [AU_KEY_IDX_W-1:0]           csr_key_index_i
+   input  [ AU_WORD_W-1:0]             csr_key_wdata_i
+   input                               fsm_key_zeroize_i
+   output [ AU_KEY_W-1:0]              keyreg_hmac_key_o
+   output                              keyreg_fsm_present_o
+
+``puf_auth_hmac``::
+
+   input                               clk_i
+   input                               rst_ni
+   input  [ AU_KEY_W-1:0]              keyreg_hmac_key_i
+   input                               fsm_hmac_key_load_i
+   input                               fsm_hmac_mac_start_i
+   input  [ 7:0]                       fsm_hmac_domain_i
+   input  [AU_NONCE_W-1:0]             fsm_hmac_first_i
+   input  [AU_NONCE_W-1:0]             fsm_hmac_second_i
+   input  [ AU_ID_W-1:0]               fsm_hmac_id_i
+   input                               fsm_hmac_key_zeroize_i
+   input                               fsm_hmac_session_zeroize_i
+   output                              hmac_fsm_busy_o
+   output                              hmac_fsm_mid_valid_o
+   output                              hmac_fsm_done_o
+   output [ AU_KEY_W-1:0]              hmac_fsm_mac_o
+
+``puf_auth_lock``::
+
+   input                               clk_i
+   input                               rst_ni
+   input                               fsm_lock_end_i
+   input  auth_code_e                  fsm_lock_code_i
+   input                               fsm_lock_prov_i
+   input  auth_lock_cfg_t              csr_lock_cfg_i
+   output                              lock_locked_o
+   output                              lock_start_o
+   output [ AU_WORD_W-1:0]             lock_left_o
+   output [AU_CONSEC_W-1:0]            lock_consec_o
+
+``puf_auth_skreg``::
+
+   input                               clk_i
+   input                               rst_ni
+   input                               fsm_sk_load_i
+   input  [AU_KEY_W-1:0]               hmac_sk_mac_i
+   input                               fsm_sk_clear_i
+   input                               sk_ack_i
+   output                              sk_valid_o
+   output [AU_KEY_W-1:0]               sk_o
 
 Checkers (``rtl/auth/checkers``, bound by ``puf_auth_bind``) assert the
 stream handshakes (valid and payload held until ready on the TX stream, one
