@@ -122,6 +122,11 @@ setting selects the client streams and whose MAX_PAYLOAD is at least 57.
   255:224).
 * A nonce is four rng transfers: the first word gives bits 127:96, the
   fourth bits 31:0.
+* Each nonce is drawn from four fresh rng transfers in its session's RNG
+  step, used only in that session's messages and MACs, and zeroized at its
+  END: no register keeps a nonce from one session to the next. The block
+  does not judge the rng's output (that is the rng's own health test) and
+  does not compare R_H with R_A.
 * ``|`` is concatenation of byte strings.
 
 ==========  =====  ===========================================================
@@ -409,7 +414,8 @@ All counters saturate at their all-ones value.
 
 HEAD: K is taken from the key port when ``key_valid_i`` is high, the
 sequencer is in IDLE, no key load is running, ``key_ack_o`` is low and
-``alarm_i`` and ``selftest_fail_i`` are low: K loads into the key register
+``alarm_i``, ``selftest_fail_i`` and the CTRL.CLEAR action are low: K
+loads into the key register
 at that edge, ``key_ack_o`` is high in the next cycle (the key generator
 clears its port at that edge) and the midstate computation starts. A new key
 replaces the old one.
@@ -477,7 +483,8 @@ does not. The HEAD needs a new key from the key generator after a lockout.
 ``puf_auth_skreg`` holds the only copy of SK. It loads at the edge closing
 the MAC SK step (``sk_valid_o`` high from the next cycle) and clears
 (``sk_valid_o`` low, ``sk_o`` = 0) at an edge with ``sk_valid_o & sk_ack_i``,
-at a session's start (HEAD: DECIDE row 7; ARM: the START), at CLEAR, lockout
+at a session's start (HEAD: DECIDE row 7; ARM: the START or PROVISION
+action), at CLEAR, lockout
 start, ``alarm_i`` or ``selftest_fail_i`` high, and reset. No register reads
 SK; STATUS.SK_VALID shows ``sk_valid_o``. SK is loaded only in the MAC SK step,
 which follows only a matching CMP (and, at the HEAD, a RESULT(0) sent with
@@ -498,7 +505,12 @@ read of PROV_K[7]             no   no    no      no       no   yes
 
 MID: both midstates; NONCE: R_A and R_H; SESSION: the received-tag
 register, the inner digest, the TX and RX message registers and the SHA-256
-core's state (its zeroize input). ID_H (public) is not zeroized.
+core's state (its zeroize input). ID_H (public) is not zeroized. K, MID and
+SK clear at the edge of the event (the CTRL.CLEAR action, the lockout's END,
+each cycle of ``alarm_i`` or ``selftest_fail_i``); NONCE and SESSION clear
+at the END edge that the event causes (section 7.4), or are already zero
+outside a session. The ARM's PROV_K clears at the edge after the CLEAR
+action or the PROV_K[7] read.
 
 11. Host interface and register map
 ===================================
