@@ -377,8 +377,12 @@ The ARM zeroizes K and the midstates at every END.
 7.4 Events in any state
 -----------------------
 
-Checked every cycle outside IDLE, DECIDE and END, in this order, before the
-state's own event (a refusal being sent: section 7.2):
+Checked every cycle outside IDLE and END, in this order, before the state's
+own event (a refusal being sent: section 7.2). The HEAD's DECIDE on a
+request taken in IDLE answers ALARM and SELFTEST with its own refusal rows;
+there only CTRL.ABORT and CTRL.CLEAR apply. A DECIDE inside a session (on
+M2, M3, M4 or P2) is checked like any other state, so an alarm or a clear
+there ends the session before a MAC could run on zeroized midstates.
 
 =========================  ==================================================
 event                      effect
@@ -388,6 +392,10 @@ event                      effect
 CTRL.ABORT or CTRL.CLEAR   end ABORT (no message sent)
 the state's timeout        end TIMEOUT_RNG / TIMEOUT_MSG / TIMEOUT_KEY
 =========================  ==================================================
+
+Two guards keep every MAC on the midstates of K: MID ends with NOKEY when
+the engine is idle without valid midstates (the key was zeroized), and MAC
+ends with NOKEY in any cycle in which the midstates are not valid.
 
 An end in TX leaves a message half offered: the link drops a partial
 message only at its own reset, so an integrator resets or disables the link

@@ -137,6 +137,7 @@ module puf_auth_fsm
   logic                            fsm_timed;
   auth_code_e                      fsm_timeout_code;
 
+  logic                            fsm_decide_req;
   logic                            fsm_in_session;
   logic                            fsm_refusing;
   logic                            fsm_ev_alarm;
@@ -159,14 +160,19 @@ module puf_auth_fsm
   // ---------------------------------------------------------------------
   // Events of section 7.4 and the wait timers.
   // ---------------------------------------------------------------------
-  assign fsm_in_session = (fsm_state_q != AU_ST_IDLE) && (fsm_state_q != AU_ST_DECIDE) &&
-                          (fsm_state_q != AU_ST_END);
+  // A DECIDE on a request in IDLE answers an alarm with a refusal of its
+  // own; a DECIDE inside a session is part of it, so that an alarm or a
+  // clear there ends the session before a MAC could use zeroized midstates.
+  assign fsm_decide_req = (fsm_state_q == AU_ST_DECIDE) && (fsm_expect_q == AU_EXP_REQ);
+  assign fsm_in_session = (fsm_state_q != AU_ST_IDLE) && (fsm_state_q != AU_ST_END) &&
+                          !fsm_decide_req;
   // A refusal is sent to its end: an alarm does not stop its own refusal.
   assign fsm_refusing = (fsm_next_q == AU_NX_END) &&
                         ((fsm_state_q == AU_ST_TX) || (fsm_state_q == AU_ST_TX_WAIT));
   assign fsm_ev_alarm = fsm_in_session && alarm_i && !fsm_refusing;
   assign fsm_ev_selftest = fsm_in_session && selftest_fail_i && !fsm_refusing;
-  assign fsm_ev_abort = fsm_in_session && (csr_fsm_cfg_i.abort_cmd || csr_fsm_cfg_i.clear);
+  assign fsm_ev_abort = (fsm_in_session || fsm_decide_req) &&
+                        (csr_fsm_cfg_i.abort_cmd || csr_fsm_cfg_i.clear);
 
   always_comb begin
     fsm_timed = 1'b1;
@@ -469,11 +475,21 @@ module puf_auth_fsm
             fsm_mac_kind_d = AU_MAC_TH;
             fsm_mac_start_d = 1'b1;
             fsm_ctrl_en = 1'b1;
+          end else if (!hmac_fsm_busy_i) begin
+            // No key load running and no midstates: the key is gone.
+            fsm_state_d = AU_ST_END;
+            fsm_code_d  = AU_NOKEY;
+            fsm_ctrl_en = 1'b1;
           end
         end
 
         AU_ST_MAC: begin
-          if (hmac_fsm_done_i) begin
+          if (!hmac_fsm_mid_valid_i) begin
+            // A MAC is never computed or used without the midstates of K.
+            fsm_state_d = AU_ST_END;
+            fsm_code_d  = AU_NOKEY;
+            fsm_ctrl_en = 1'b1;
+          end else if (hmac_fsm_done_i) begin
             fsm_ctrl_en = 1'b1;
             unique case (fsm_mac_kind_q)
               AU_MAC_TH: begin

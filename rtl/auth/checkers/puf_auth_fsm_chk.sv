@@ -28,6 +28,8 @@ module puf_auth_fsm_chk
     input logic                       key_ack_o,
     input logic                       fsm_sk_load_o,
     input logic                       hmac_fsm_done_i,
+    input logic                       hmac_fsm_mid_valid_i,
+    input logic                       fsm_hmac_mac_start_o,
     input logic        [AU_KEY_W-1:0] hmac_fsm_mac_i,
     input auth_state_e                fsm_state_q,
     input auth_mac_e                  fsm_mac_kind_q,
@@ -94,6 +96,9 @@ module puf_auth_fsm_chk
   a_sk_after_match :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fsm_sk_load_o |-> chk_matched_q && (fsm_mac_kind_q == AU_MAC_SK) && hmac_fsm_done_i);
+  a_mac_from_midstates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fsm_hmac_mac_start_o || fsm_sk_load_o || (fsm_state_q == AU_ST_CMP) |-> hmac_fsm_mid_valid_i);
   a_cmp_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fsm_state_q == AU_ST_CMP |=> fsm_state_q != AU_ST_CMP);
