@@ -275,17 +275,27 @@ def execute(jobs, n_workers=None, coverage=None, skip=None):
     def run_task(index):
         job = jobs[index]
         started = time.monotonic()
+        res = (False, out_dir(job[0], job[2]) / "build.log", [])
         if built[(job[0], job[2])]:
-            res = run(job[0], job[2], job[3], job[4])
-        else:
-            res = (False, out_dir(job[0], job[2]) / "build.log", [])
+            try:
+                res = run(job[0], job[2], job[3], job[4])
+            except OSError as exc:
+                log = out_dir(job[0], job[2]) / f"{job[3]}.log"
+                log.write_text(f"run could not start: {exc}\n")
+                res = (False, log, [])
         with lock:
             times[f"run {job[0]}/{job[3]}"] = round(time.monotonic() - started, 1)
             results[index] = res
 
     def build_task(key):
         started = time.monotonic()
-        ok = build(key[0], folders[key], key[1], coverage)
+        try:
+            ok = build(key[0], folders[key], key[1], coverage)
+        except OSError as exc:
+            # A bench file removed or renamed while the runner works.
+            out_dir(*key).mkdir(parents=True, exist_ok=True)
+            (out_dir(*key) / "build.log").write_text(f"build could not start: {exc}\n")
+            ok = False
         with lock:
             times[f"build {key[0]}/{key[1]}"] = round(time.monotonic() - started, 1)
             built[key] = ok
@@ -343,7 +353,7 @@ def main():
     results, _ = execute(jobs)
     passed = failed = known_fail = 0
     for index, (name, _, variant, run_name, _) in enumerate(jobs):
-        ok, log, measures = results[index]
+        ok, log, measures = results.get(index, (False, out_dir(name, variant) / "build.log", []))
         key = f"{name}/{run_name}"
         for m in measures:
             print(f"  {key}: {m}")
