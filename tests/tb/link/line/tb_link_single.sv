@@ -1796,7 +1796,7 @@ module tb_link_single
     delta.delete();
     // Stuck low during a frame from the peer: VIOLATION, then STUCK_LOW.
     fork
-      peer_data(0, 1, random_bytes(10));
+      peer_data(0, 1, random_bytes(MAX_PAYLOAD < 10 ? MAX_PAYLOAD : 10));
       begin
         wait_ns(real'(peer_preamble + 20) * dut_bit_ns());
         line_stuck = STUCK_LOW;
@@ -1976,7 +1976,7 @@ module tb_link_single
     configure();
     // Receiving.
     for (int k = 0; k < 3; k++) begin
-      payload = random_bytes(10);
+      payload = random_bytes(MAX_PAYLOAD < 10 ? MAX_PAYLOAD : 10);
       fork
         peer_data(0, 1, payload);
         begin
@@ -1995,7 +1995,7 @@ module tb_link_single
     // Sending: the reset cuts the DUT's own frame; the client gets no strobe.
     for (int k = 0; k < 3; k++) begin
       int unsigned done_before;
-      payload = random_bytes(12);
+      payload = random_bytes(MAX_PAYLOAD < 12 ? MAX_PAYLOAD : 12);
       client_send(payload);
       wait (link_oe === 1'b1);
       wait_ns(real'(10 + 25 * k) * dut_bit_ns() + real'(rand_below(100)) * 0.29);
@@ -2034,7 +2034,7 @@ module tb_link_single
     expect_data(0, 1, payload, "message before disable", frame);
     peer_reply_after(frame.end_ns, TYPE_ACK, 0);
     expect_status(0, "message before disable");
-    payload = random_bytes(20);
+    payload = random_bytes(MAX_PAYLOAD < 20 ? MAX_PAYLOAD : 20);
     client_send(payload);
     wait (link_oe === 1'b1);
     wait_ns(real'(preamble + 40) * dut_bit_ns());
@@ -2056,7 +2056,7 @@ module tb_link_single
     expect_silence(turnaround + 30, "frame while disabled");
     reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE | CTRL_OD);
     fork
-      peer_data(1, 1, random_bytes(10));
+      peer_data(1, 1, random_bytes(MAX_PAYLOAD < 10 ? MAX_PAYLOAD : 10));
       begin
         wait_ns(real'(peer_preamble + 30) * dut_bit_ns());
         reg_write(REG_CTRL, CTRL_ROUTE | CTRL_OD);
@@ -2156,7 +2156,7 @@ module tb_link_single
   // Push-pull output mode: the frames of the other tests in push-pull.
   task automatic test_push_pull();
     wire_frame_t frame;
-    bytes_t payload = random_bytes(9);
+    bytes_t payload = random_bytes(MAX_PAYLOAD < 9 ? MAX_PAYLOAD : 9);
     od_mode = 1'b0;
     configure();
     client_send(payload);
