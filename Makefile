@@ -11,12 +11,28 @@ KEYGEN_F := rtl/keygen/puf_keygen.f
 KEYGEN_CHK_F := rtl/keygen/checkers/checkers.f
 # The key generator at its default and at both ends of the REP_LEN range.
 KEYGEN_REP_LENS := 5 1 15
+SELFTEST_F := rtl/selftest/puf_selftest.f
+SELFTEST_CHK_F := rtl/selftest/checkers/checkers.f
+# The controller's package, compiled for puf_eval_ctrl, has definitions the
+# self-test does not use; its waiver file says so (Verilator only).
+SELFTEST_VLT := rtl/selftest/puf_selftest_lint.vlt
+# The self-test at its default and at both ends of the N_STAGES and
+# EVAL_CYCLES ranges.
+SELFTEST_PARAM_SETS := "-GN_STAGES=64 -GEVAL_CYCLES=4" "-GN_STAGES=32 -GEVAL_CYCLES=2" \
+  "-GN_STAGES=128 -GEVAL_CYCLES=15"
+LINK_F := rtl/link/puf_link.f
+LINK_CHK_F := rtl/link/checkers/checkers.f
+# The link at its default and at both ends of the MAX_PAYLOAD range.
+LINK_PAYLOADS := 64 1 255
+AUTH_F := rtl/auth/puf_auth.f
+AUTH_CHK_F := rtl/auth/checkers/checkers.f
+AUTH_ROLES := 0 1
 # Every SystemVerilog file of the repository, RTL and benches alike.
 SV_ALL := $(shell find rtl tests -name '*.sv' -o -name '*.svh' | sort)
 DOCS := $(wildcard doc/*.rst)
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-doc test elab model-test coverage formal mutants pnr pnr-report pnr-health pnr-keygen pnr-report-health pnr-report-keygen gate clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-doc test elab model-test coverage formal mutants pnr pnr-report pnr-health pnr-keygen pnr-report-health pnr-report-keygen pnr-selftest pnr-report-selftest pnr-link pnr-report-link pnr-auth pnr-report-auth gate clean
 
 all: lint test elab
 
@@ -44,6 +60,25 @@ lint-verilator:
 	  verilator --lint-only -Wall --top-module puf_keygen -GREP_LEN=$$rep_len -f $(KEYGEN_F) \
 	    -f $(KEYGEN_CHK_F) || exit 1; \
 	done
+	@for params in $(SELFTEST_PARAM_SETS); do \
+	  echo "verilator -Wall puf_selftest $$params"; \
+	  verilator --lint-only -Wall --top-module puf_selftest $$params $(SELFTEST_VLT) \
+	    -f $(SELFTEST_F) || exit 1; \
+	  verilator --lint-only -Wall --top-module puf_selftest $$params $(SELFTEST_VLT) \
+	    -f $(SELFTEST_F) -f $(SELFTEST_CHK_F) || exit 1; \
+	done
+	@for payload in $(LINK_PAYLOADS); do \
+	  echo "verilator -Wall puf_link -GMAX_PAYLOAD=$$payload"; \
+	  verilator --lint-only -Wall --top-module puf_link -GMAX_PAYLOAD=$$payload -f $(LINK_F) || exit 1; \
+	  verilator --lint-only -Wall --top-module puf_link -GMAX_PAYLOAD=$$payload -f $(LINK_F) \
+	    -f $(LINK_CHK_F) || exit 1; \
+	done
+	@for role in $(AUTH_ROLES); do \
+	  echo "verilator -Wall puf_auth -GROLE=$$role"; \
+	  verilator --lint-only -Wall --top-module puf_auth -GROLE=$$role -f $(AUTH_F) || exit 1; \
+	  verilator --lint-only -Wall --top-module puf_auth -GROLE=$$role -f $(AUTH_F) \
+	    -f $(AUTH_CHK_F) || exit 1; \
+	done
 
 lint-slang:
 	slang -q --top sojourn_puf $(RTL_SRC)
@@ -52,6 +87,18 @@ lint-slang:
 	slang -q --top puf_health $(shell cat $(HEALTH_F) $(HEALTH_CHK_F))
 	slang -q --top puf_keygen $(shell cat $(KEYGEN_F))
 	slang -q --top puf_keygen $(shell cat $(KEYGEN_F) $(KEYGEN_CHK_F))
+	@for params in $(SELFTEST_PARAM_SETS); do \
+	  slang -q --top puf_selftest $${params//-G/-G } $(shell cat $(SELFTEST_F)) || exit 1; \
+	  slang -q --top puf_selftest $${params//-G/-G } $(shell cat $(SELFTEST_F) $(SELFTEST_CHK_F)) || exit 1; \
+	done
+	@for payload in $(LINK_PAYLOADS); do \
+	  slang -q --top puf_link -G MAX_PAYLOAD=$$payload $(shell cat $(LINK_F)) || exit 1; \
+	  slang -q --top puf_link -G MAX_PAYLOAD=$$payload $(shell cat $(LINK_F) $(LINK_CHK_F)) || exit 1; \
+	done
+	@for role in $(AUTH_ROLES); do \
+	  slang -q --top puf_auth -G ROLE=$$role $(shell cat $(AUTH_F)) || exit 1; \
+	  slang -q --top puf_auth -G ROLE=$$role $(shell cat $(AUTH_F) $(AUTH_CHK_F)) || exit 1; \
+	done
 
 lint-format:
 	verible-verilog-format --verify --inplace $(SV_ALL)
@@ -101,6 +148,27 @@ pnr-health:
 pnr-keygen:
 	mkdir -p build/keygen_pnr
 	cd build/keygen_pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/keygen/config.mk
+
+pnr-selftest:
+	mkdir -p build/selftest_pnr
+	cd build/selftest_pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/selftest/config.mk
+
+pnr-link:
+	mkdir -p build/link_pnr
+	cd build/link_pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/link/config.mk
+
+pnr-auth:
+	mkdir -p build/auth_pnr
+	cd build/auth_pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/auth/config.mk
+
+pnr-report-selftest:
+	python3 flow/pnr_report.py build/selftest_pnr puf_selftest
+
+pnr-report-link:
+	python3 flow/pnr_report.py build/link_pnr puf_link
+
+pnr-report-auth:
+	python3 flow/pnr_report.py build/auth_pnr puf_auth
 
 pnr-report-health:
 	python3 flow/pnr_report.py build/health_pnr puf_health

@@ -1,7 +1,9 @@
 # Elaboration check (make elab): Yosys reads each top level through slang and
 # fails on a latch, a combinational loop, an undriven or a multiply driven
 # net: the controller at N_STAGES 64, 36 and 128, the health monitor at its
-# default parameters, the key generator at REP_LEN 5, 1 and 15.
+# default parameters, the key generator at REP_LEN 5, 1 and 15, the self-test
+# at its default and both ends of N_STAGES and EVAL_CYCLES, the link at
+# MAX_PAYLOAD 64, 1 and 255, the authentication sequencer in both roles.
 proc read_list {path} {
   set list_file [open $path]
   set files [split [string trim [read $list_file]] "\n"]
@@ -30,4 +32,17 @@ elab_top puf_health [read_list rtl/health/puf_health.f] {}
 set keygen [read_list rtl/keygen/puf_keygen.f]
 foreach rep_len {5 1 15} {
   elab_top puf_keygen $keygen [list -G REP_LEN=$rep_len]
+}
+set selftest [read_list rtl/selftest/puf_selftest.f]
+foreach params {{64 4} {32 2} {128 15}} {
+  lassign $params n_stages eval_cycles
+  elab_top puf_selftest $selftest [list -G N_STAGES=$n_stages -G EVAL_CYCLES=$eval_cycles]
+}
+set link [read_list rtl/link/puf_link.f]
+foreach max_payload {64 1 255} {
+  elab_top puf_link $link [list -G MAX_PAYLOAD=$max_payload]
+}
+set auth [read_list rtl/auth/puf_auth.f]
+foreach role {0 1} {
+  elab_top puf_auth $auth [list -G ROLE=$role]
 }
