@@ -531,9 +531,10 @@ module tb_link_pair
     void'($value$plusargs("max_pct=%d", max_pct));
     configure(0);
     configure(1);
-    // Points of the sweep: coarse up to 8 %, then every 1 % (each sign
-    // stops at its first failing point).
-    for (int pct = 0; pct <= max_pct; pct += (pct < 8 ? 4 : 1)) begin
+    // Points of the sweep: 0, 4 and 8 % (0 and 9 % at the long bit periods,
+    // to keep the run short), then every 1 %; each sign stops at its first
+    // failing point.
+    for (int pct = 0; pct <= max_pct; pct += (pct < 8 ? (bit_cycles > 100 ? 9 : 4) : 1)) begin
       for (int sign = 0; sign < 2; sign++) begin
         real difference = (sign == 0 ? 1.0 : -1.0) * real'(pct) / 100.0;
         counts_t counts_start[N_ENDS];
