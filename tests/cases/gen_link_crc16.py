@@ -9,6 +9,8 @@ import random
 
 rng = random.Random(16_1021)
 vectors = [b"", b"123456789", b"\x00", b"\xff", b"\x00\x00", b"\xff\xff"]
+# Header and length of the specification's example frames, and one with payload.
+vectors += [bytes.fromhex(text) for text in ("0200", "0600", "0700", "0100", "0903414243")]
 vectors += [bytes([value]) for value in range(256)]
 for length in list(range(0, 71)) + [100, 128, 200, 254, 255, 256]:
     vectors.append(bytes(rng.randrange(256) for _ in range(length)))
