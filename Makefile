@@ -197,13 +197,16 @@ gate:
 coverage:
 	python3 tests/run_coverage.py
 
-# SymbiYosys k-induction proofs of the control properties of eval_ctrl,
-# stage_ctrl, resp_fifo, host_if and the sequencer (rtl/checkers/*_prop.sv).
+# SymbiYosys k-induction proofs (formal/*.sby): the controller's eval_ctrl,
+# stage_ctrl, resp_fifo, host_if and sequencer; the health monitor's alarm,
+# window, run and group units and the whole block; the key generator's FSM,
+# CSRs, BCH decoder schedule, key register and the whole block.
 formal:
 	python3 formal/run_formal.py
 
-# Thirty planted one-line RTL faults (deliberate test bugs, applied only to
-# copies under build/mutants), each run against the test that must catch it.
+# Ninety planted one-line RTL faults, thirty per block (deliberate test bugs in
+# tests/mutants/mutants.tsv, health.tsv and keygen.tsv, applied only to copies
+# under build/mutants), each run against the test that must catch it.
 mutants:
 	python3 tests/mutants/run_mutants.py
 
