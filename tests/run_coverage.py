@@ -165,6 +165,14 @@ def job_block(job):
     return None
 
 
+# Blocks whose coverage is measured and printed but not yet held to the
+# targets, each with its reason (README known issues).
+UNGATED = {
+    "selftest": "no test plan cover points written yet",
+    "link": "no test plan cover points written yet",
+}
+
+
 def report_block(block, jobs, known, passed_runs, checks):
     rtl_f, cover_dir, _ = rb.BLOCKS[block]
     out = COV / block
@@ -322,8 +330,13 @@ def main():
 
     table = {}
     for block in blocks:
+        block_checks = [] if block in UNGATED else checks
         table[block] = report_block(block, [j for j in jobs if job_block(j) == block], known,
-                                    passed_runs, checks)
+                                    passed_runs, block_checks)
+        if block in UNGATED:
+            print(f"{block}: figures measured, not checked against the targets: {UNGATED[block]}")
+            for ok, text in block_checks:
+                print(f"  {'met' if ok else 'unmet'}: {text}")
     print("block: line, branch, expression, FSM states, FSM arcs (hit/points)")
     for block, figures in table.items():
         print(f"  {block}: " + ", ".join(f"{figures[k][0]}/{figures[k][1]}" for k in KINDS))
