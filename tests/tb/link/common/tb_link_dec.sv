@@ -17,6 +17,8 @@ module tb_link_dec
   // A legal frame has no edge-free stretch over 1.5 bit periods, and the
   // shortest gap between frames is TURNAROUND 2: a frame ends after 1.6.
   localparam real QUIET_BITS = 1.6;
+  // The start delimiter's six half-bit slots: H H L L L H.
+  localparam bit DELIMITER_LEVELS[6] = '{1'b1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b1};
 
   // Each sender's clock, bit period and output mode, set by the bench; the
   // pull-up's rise delay delays the rising edges of an open-drain sender.
@@ -109,18 +111,19 @@ module tb_link_dec
       real position;
       longint rounded;
       position = (edge_time_q[i] - frame_start_ns - (edge_level_q[i] ? rise_ns : 0.0)) / period;
-      rounded = longint'(position);
+      rounded  = longint'(position);
       // A push-pull sender's release at the end of its frame rises through
       // the pull-up too.
       if (edge_level_q[i] && rise_ns == 0.0 && pullup_ns > 0.0
           && (position - real'(rounded) > TIMING_TOLERANCE_CYCLES || real'(rounded) - position > TIMING_TOLERANCE_CYCLES)) begin
         position = (edge_time_q[i] - frame_start_ns - pullup_ns) / period;
-        rounded = longint'(position);
+        rounded  = longint'(position);
       end
       if (position - real'(rounded) > TIMING_TOLERANCE_CYCLES
           || real'(rounded) - position > TIMING_TOLERANCE_CYCLES) begin
         if (frame.timing_ok) begin
-          frame.problem = $sformatf("edge %0d at %0.3f cycles, off the sender's clock", i, position);
+          frame.problem =
+              $sformatf("edge %0d at %0.3f cycles, off the sender's clock", i, position);
         end
         frame.timing_ok = 1'b0;
       end
@@ -142,25 +145,31 @@ module tb_link_dec
 
     // Preamble pairs L H, then the delimiter H H L L L H.
     slot = 0;
-    while (slot_start(slot + 1, cycles) <= last_cycle && level_at(slot, cycles, edge_cycle, edge_level) == 1'b0
-           && level_at(slot + 1, cycles, edge_cycle, edge_level) == 1'b1) begin
+    while (slot_start(
+        slot + 1, cycles
+    ) <= last_cycle && level_at(
+        slot, cycles, edge_cycle, edge_level
+    ) == 1'b0 && level_at(
+        slot + 1, cycles, edge_cycle, edge_level
+    ) == 1'b1) begin
       frame.preamble_bits++;
       slot += 2;
     end
-    frame.delimiter_ok = level_at(slot, cycles, edge_cycle, edge_level) == 1'b1
-        && level_at(slot + 1, cycles, edge_cycle, edge_level) == 1'b1
-        && level_at(slot + 2, cycles, edge_cycle, edge_level) == 1'b0
-        && level_at(slot + 3, cycles, edge_cycle, edge_level) == 1'b0
-        && level_at(slot + 4, cycles, edge_cycle, edge_level) == 1'b0
-        && level_at(slot + 5, cycles, edge_cycle, edge_level) == 1'b1
-        && slot_start(slot + 5, cycles) <= last_cycle;
+    frame.delimiter_ok = slot_start(slot + 5, cycles) <= last_cycle;
+    foreach (DELIMITER_LEVELS[k]) begin
+      if (level_at(slot + k, cycles, edge_cycle, edge_level) != DELIMITER_LEVELS[k]) begin
+        frame.delimiter_ok = 1'b0;
+      end
+    end
     if (!frame.delimiter_ok && frame.problem == "") frame.problem = "no delimiter";
     data_slot = slot + 6;
 
     // Data bits up to the last edge: each a complementary slot pair.
     if (frame.delimiter_ok) begin
       slot = data_slot;
-      while (slot_start(slot, cycles) < last_cycle) begin
+      while (slot_start(
+          slot, cycles
+      ) < last_cycle) begin
         bit first = level_at(slot, cycles, edge_cycle, edge_level);
         bit second = level_at(slot + 1, cycles, edge_cycle, edge_level);
         if (first == second) begin
