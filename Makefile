@@ -135,6 +135,7 @@ model-test:
 	$(MAKE) -C tests/model/keygen test || rc=1; \
 	python3 tests/model/keygen/py/cross_check.py || rc=1; \
 	$(MAKE) -C tests/model/selftest test || rc=1; \
+	python3 tests/model/auth/test_auth_model.py || rc=1; \
 	exit $$rc
 
 # OpenROAD flow on ASAP7 (outside CI): results, logs and reports in build/pnr.
