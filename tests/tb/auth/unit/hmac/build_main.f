@@ -4,6 +4,8 @@ rtl/keygen/puf_keygen_pkg.sv
 rtl/keygen/puf_kg_sha256.sv
 rtl/auth/puf_auth_pkg.sv
 rtl/auth/puf_auth_hmac.sv
+rtl/auth/checkers/puf_auth_hmac_chk.sv
+tests/tb/auth/unit/hmac/tb_auth_hmac_bind.sv
 tests/tb/auth/unit/hmac/tb_auth_hmac.sv
 tests/model/auth/auth_ref.c
 tests/model/auth/auth_dpi.c
