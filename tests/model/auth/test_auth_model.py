@@ -10,7 +10,8 @@ reference (auth_ref.c, the benches' DPI model).
 3. Protocol model: a session through both roles, refusals, lockout arithmetic.
 4. The C reference against hmac on random keys and messages.
 
-Usage: test_auth_model.py [build folder for the C library]. Prints one line
+Usage: test_auth_model.py [build folder for the C library, build/model/auth
+by default]. Prints one line
 per check and the closing line 'N passed, N failed'; exits 1 on any failure.
 """
 import ctypes
@@ -21,7 +22,6 @@ import pathlib
 import random
 import subprocess
 import sys
-import tempfile
 
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE))
@@ -278,8 +278,8 @@ def test_c_random(ref):
 
 
 def main():
-    build = pathlib.Path(sys.argv[1]) if len(sys.argv) > 1 else pathlib.Path(
-        tempfile.mkdtemp(prefix="auth_model_"))
+    build = (pathlib.Path(sys.argv[1]) if len(sys.argv) > 1
+             else HERE.parent.parent.parent / "build" / "model" / "auth")
     ref = load_c_reference(build)
     test_rfc4231(ref)
     test_engine_path()
