@@ -267,6 +267,10 @@ module tb_auth_head;
     rng_data  <= rng_q.size() != 0 ? rng_q[0] : $urandom;
   end
 
+  // +rng_gaps: the rng stream drops valid in random cycles.
+  bit rng_gaps = 1'b0;
+  always @(negedge clk) if (rng_gaps) rng_stall = ($urandom_range(2) == 0);
+
   // ------------------------------------------------------------ key port
   // The key generator's port: held until key_ack_o, cleared at that edge.
   bit                  key_offer = 1'b0;
@@ -1191,7 +1195,8 @@ module tb_auth_head;
     if (!$value$plusargs("test=%s", test)) test = "good";
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("count=%d", count)) count = 8;
-    head_id = 64'h0123456789abcdef;
+    rng_gaps = $test$plusargs("rng_gaps");
+    head_id  = 64'h0123456789abcdef;
     if (test != "good") head_id = {$urandom, $urandom};
     id_h = head_id;
     wb_cyc = 1'b0;
@@ -1222,7 +1227,7 @@ module tb_auth_head;
       "abort": test_abort();
       default: fail($sformatf("unknown test %s", test));
     endcase
-    if (test == "good") begin
+    if (test == "good" && !rng_gaps) begin
       $display("MEASURE auth_head_m1_to_m2_cycles %0d (target %0d, key loaded)", worst_m1m2,
                TargetM1M2);
       $display("MEASURE auth_head_m1_to_m2_key_loading_cycles %0d (target %0d)",
