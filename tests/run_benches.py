@@ -49,6 +49,7 @@ BLOCKS = {
     "keygen": ("rtl/keygen/puf_keygen.f", "tests/cover/keygen", ("tests/tb/keygen",)),
     "selftest": ("rtl/selftest/puf_selftest.f", "tests/cover/selftest", ("tests/tb/selftest",)),
     "link": ("rtl/link/puf_link.f", "tests/cover/link", ("tests/tb/link",)),
+    "auth": ("rtl/auth/puf_auth.f", "tests/cover/auth", ("tests/tb/auth",)),
 }
 # Files outside the argument files that a build reads: included headers.
 INCLUDE_DIRS = ["rtl", "tests/tb/common", "tests/model"]

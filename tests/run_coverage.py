@@ -170,6 +170,7 @@ def job_block(job):
 UNGATED = {
     "selftest": "no test plan cover points written yet",
     "link": "no test plan cover points written yet",
+    "auth": "no test plan cover points written yet",
 }
 
 
