@@ -1433,8 +1433,11 @@ c_decode_failure                      a decoder failure                         
 c_key_acknowledged                    ``key_ack_i`` while a key is valid          14
 c_key_cleared_while_valid             KEY_CLEAR (or a start) while a key is       14
                                       valid
-c_key_load_while_valid                a new key loaded while one is valid         14
 ====================================  ==========================================  =========
+
+A new key loaded while one is valid cannot happen (a command's start edge
+clears the key): the key register's cover module asserts that it never does
+(``a_no_key_load_while_valid``).
 
 Gate level (``make gate``, outside CI): the synthesized netlist (the layout
 run's or the OpenROAD flow's synth step) runs the top bench's REP_LEN 5 runs

@@ -1313,7 +1313,21 @@ module tb_keygen
              ));
       end
     end
-    // RNG_TIMEOUT: the same on the rng stream.
+    // RNG_TIMEOUT: the same on the rng stream, a gap of limit-1 waiting
+    // cycles first ...
+    c = new_cmd(0);
+    repeat (RespWords) c.resp.push_back(tb_kg_word(seed_state));
+    c.rng_timeout  = limit;
+    u_rng.gap_next = 0;
+    fork
+      begin
+        wait (u_rng.transfers == 2);
+        u_rng.gap_next = limit - 1;
+      end
+    join_none
+    run_command(c, 1'b1, "rng gap of limit-1");
+    if (last_err != ErrNone) fail("an rng word after limit-1 waiting cycles was not taken");
+    // ... then the timeouts.
     for (int n = 0; n < 3; n++) begin
       c = new_cmd(0);
       repeat (RespWords) c.resp.push_back(tb_kg_word(seed_state));
