@@ -16,5 +16,6 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.6
-# Hold repair aims 5 ps above zero, as for the health monitor.
-export HOLD_SLACK_MARGIN = 5
+# Hold repair aims 10 ps above zero, as for the controller; routing took
+# back most of it (+0.27 ps hold at BC after routing).
+export HOLD_SLACK_MARGIN = 10
