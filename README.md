@@ -10,16 +10,27 @@ synchronized and timed macro handshake, a Wishbone B4 pipelined host port, a
 response FIFO, a response stream port, an evaluation event port and one
 interrupt.
 
-Two companion blocks, each its own top level usable alone or with the
-controller:
+Five companion blocks, each its own top level with its own file list,
+specification, checkers and benches, usable alone or with the controller:
 
 - `puf_health`: an online health monitor (repetition count, proportion, stuck
   response, screen rate) on the controller's response stream and event port.
 - `puf_keygen`: a fuzzy-extractor key generator (repetition and BCH(255,191,8)
   code offset, SHA-256 key derivation) over the controller's response stream.
+- `puf_selftest`: a built-in self-test of the macro (timing, bias, r1/r2/r3
+  consistency, delay select, every stage) on the macro port, beside the
+  controller.
+- `puf_link`: a Manchester-coded single-wire link with framing,
+  CRC-16/CCITT, stop-and-wait delivery and collision back-off, with client
+  byte streams for another block.
+- `puf_auth`: a three-pass mutual authentication sequencer (HMAC-SHA-256, a
+  session key, lockout, provisioning) for both ends of the link; RTL and
+  first benches, see the known issues.
 
 Specifications: [doc/spec.rst](doc/spec.rst) (controller),
-[doc/health.rst](doc/health.rst), [doc/keygen.rst](doc/keygen.rst).
+[doc/health.rst](doc/health.rst), [doc/keygen.rst](doc/keygen.rst),
+[doc/selftest.rst](doc/selftest.rst), [doc/link.rst](doc/link.rst),
+[doc/auth.rst](doc/auth.rst).
 
 ## Release 1.0 of the controller
 
@@ -46,12 +57,12 @@ ID register 0x5350_0100. Against the previous state of the repository:
 | --- | --- |
 | rtl/ | the controller, one module per file; file list `rtl/sojourn_puf.f`; top `sojourn_puf` |
 | rtl/checkers/ | bound checkers and property modules (simulation and formal only); list `rtl/checkers/checkers.f` |
-| rtl/health/, rtl/keygen/ | the companion blocks, each with its file list and `checkers/` |
-| tests/model/ | controller C model with DPI layer and measurements; `py/` NumPy rewrite, cross-check and galois check; `health/` and `keygen/` models of the companion blocks (the key generator's with a Python rewrite) |
-| tests/tb/ | Verilator benches: `common/`, `unit/<unit>/`, `top/`, `gate/`, `health/`, `keygen/` |
-| tests/cover/ | bound cover modules and the coverage exclusion list |
-| tests/mutants/ | the planted-fault table (deliberate test bugs), its runner and the equivalence proof of one |
-| tests/cases/ | test inputs written for this project (polynomials, programs, vote counts) |
+| rtl/health/, rtl/keygen/, rtl/selftest/, rtl/link/, rtl/auth/ | the companion blocks, each with its file list `puf_<block>.f` and `checkers/` |
+| tests/model/ | controller C model with DPI layer and measurements; `py/` NumPy rewrite, cross-check and galois check; `health/`, `keygen/` (with a Python rewrite), `selftest/` (with the fault layer) and `auth/` (Python with hmac and hashlib, C reference over DPI) models of the companion blocks |
+| tests/tb/ | Verilator benches: `common/`, `unit/<unit>/`, `top/`, `gate/<block>/`, and per companion block `<block>/` with its unit and top benches |
+| tests/cover/ | bound cover modules (the test plans' cover points) and exclusion and miss lists, per block |
+| tests/mutants/ | the planted-fault tables of the controller, the health monitor and the key generator (deliberate test bugs), their runner and the equivalence proof of one |
+| tests/cases/ | test inputs written for this project (polynomials, programs, vote counts, link CRC vectors with their generator) |
 | formal/ | SymbiYosys proof files and their runner |
 | flow/ | Yosys elaboration check, SDC and OpenROAD settings (ASAP7) per block, layout report reader |
 
@@ -63,28 +74,38 @@ It installs the Python packages it needs (numpy, galois 0.4.12, docutils),
 then runs, each timed:
 
 - `make lint`: Verilator `-Wall` over each block's RTL, alone and with its
-  checkers (the controller at the default, largest and smallest parameters,
-  the key generator at REP_LEN 5, 1 and 15); slang over the same; Verible's
-  format check over every SystemVerilog file; every specification built as
-  reStructuredText without a warning.
-- `make elab`: Yosys (read_slang) elaborates the controller at N_STAGES 64, 36
-  and 128, the health monitor, and the key generator at REP_LEN 5, 1 and 15,
-  and fails on a latch, a combinational loop, an undriven or a multiply driven
-  net.
-- `make test`: the controller model's self-test and measurements (the
-  reliability target among them), the galois check, the NumPy cross-check;
-  the health and key generator models' self-tests and the key generator's
-  Python cross-check against its C model, galois and hashlib; every unit and
-  top-level bench of every block (`python3 tests/run_benches.py [filter]`).
-- `make coverage`: line and branch coverage of the controller RTL and the
-  test plan's cover points over every controller bench run.
-- `make formal`: the SymbiYosys proofs.
-- `make mutants`: the thirty planted faults.
+  checkers (the controller at the default, largest and smallest parameters;
+  the key generator at REP_LEN 5, 1 and 15; the self-test at its default and
+  both ends of N_STAGES and EVAL_CYCLES; the link at MAX_PAYLOAD 64, 1 and
+  255; the authentication sequencer in both roles); slang over the same;
+  Verible's format check over every SystemVerilog file; every specification
+  built as reStructuredText without a warning.
+- `make elab`: Yosys (read_slang) elaborates the same top levels and
+  parameter sets and fails on a latch, a combinational loop, an undriven or a
+  multiply driven net.
+- `make test`: the model steps (controller model self-test and measurements
+  with the reliability target, galois check, NumPy cross-check; the health,
+  key generator, self-test and authentication models' self-tests; the key
+  generator's Python cross-check against its C model, galois and hashlib)
+  beside every unit and top-level bench of every block
+  (`python3 tests/run_benches.py [filter]`), each bench variant built once
+  with coverage instrumentation and its data kept for `make coverage`.
+- `make coverage`: line, branch, expression and FSM coverage of each block's
+  RTL and its test plan's cover points, merged from the data of `make test`
+  (what is missing or out of date is built and run).
+- `make formal`: the SymbiYosys proofs of the controller, the health monitor
+  and the key generator.
+- `make mutants`: ninety planted faults, thirty per block, for the
+  controller, the health monitor and the key generator.
+
+It ends with the summed 'N passed, N failed' of every step.
 
 Outside CI: `make pnr` (OpenROAD flow, `$FLOW_HOME`, results in build/pnr),
-`make pnr-report` (reads its reports and fails on a miss), `make gate` (after
-`make pnr`), `make pnr-health` with `make pnr-report-health`, `make pnr-keygen`
-with `make pnr-report-keygen` (not run yet).
+`make pnr-report` (reads its reports and fails on a miss), and the same pair
+for each companion block (`make pnr-health`, `pnr-keygen`, `pnr-selftest`,
+`pnr-link`, `pnr-auth` with `make pnr-report-<block>`); `make gate` (each
+block's synthesized netlist from its layout folder or from the flow's synth
+step).
 
 Tools used where the machine image puts them: Verilator 5.052, slang, Verible,
 Yosys with read_slang, SymbiYosys, eqy, Yices, gcc, python3, Icarus and
@@ -118,9 +139,10 @@ Controller:
   SCREENED at the vote counts the reliability measurement found. Every
   applied challenge, word, last flag, event, error code and counter is
   checked against the C model under the same noise stream.
-- `make coverage`: 100 % of the controller RTL's lines (191 points) and
-  branches (220 points) with one exclusion (the default arm of the CSR
-  read-data case, whose select never takes the unnamed codes), and all 79
+- `make coverage`: 100 % of the controller RTL's 191 line, 220 branch and
+  803 expression points, with three exclusions (the default arm of the CSR
+  read-data case, whose select never takes the unnamed codes, and two
+  sequencer expression terms that the jump condition rules out), and all 79
   cover points of the test plan hit (every opcode and error code at the top
   level, vote mode x stage x early exit, evaluation lengths and the timeout,
   FIFO states, LOOP cases, abort and reset in each engine state).
@@ -136,34 +158,145 @@ Controller:
 - `make pnr` and `make pnr-report` (outside CI): the release RTL through the
   OpenROAD flow on ASAP7 at 400 MHz with delays on all ports: every net
   routed, no router DRC violation, setup and hold met at the WC and BC
-  corners (figures below). `make gate` on that run: the synthesized and the
-  routed netlists each leave reset with every control output known from
-  unknown flop values in Icarus, and pass the top bench's 24 main-path runs
-  (every vote mode, host and stream routes, macro faults) in Verilator
-  against the C model: 50 passed, 0 failed.
+  corners (figures below). `make gate` on that run (release 1.0): the
+  synthesized and the routed netlists each left reset with every control
+  output known from unknown flop values in Icarus, and passed the top bench's
+  24 main-path runs in Verilator against the C model: 50 passed, 0 failed.
+
+- `make gate` (outside CI, this release's RTL, netlist from the flow's synth
+  step): every flop's reset pin is driven by `rst_ni` and the flops without
+  reset are the listed RAM arrays (tests/tb/gate/controller/no_reset.txt);
+  from unknown flop values in Icarus reset alone makes every flop with a
+  reset known; two probes on copies of the netlist (the DONE cause flop's
+  reset tied off, and that flop swapped for one without reset) are caught;
+  the top bench's main-path runs against the C model: 28 passed, 0 failed.
 
 Health monitor (`puf_health`, doc/health.rst): RTL with checkers; a
 cycle-level C model with self-test; a block bench compared with the model
-every cycle (every test below, at and above its limits, random streams,
-resets, ERR cases, interrupt, latency), a limit bench (counter and group
-length saturation, 65,536-bit and 65,536-event windows under back-pressure,
-changes at window edges, padded words) and a bench where the controller feeds
-the monitor and a stuck macro raises the alarm: 25 runs. `make pnr-health` and
-`make pnr-report-health` (outside CI): ASAP7 at 400 MHz with delays on all
-ports, every net routed, no DRC violation, setup and hold met (figures
-below).
+every cycle (every test at and above its limits, random streams, resets, ERR
+cases, interrupt, latency), a limit bench (counter and group length
+saturation, 65,536-bit and 65,536-event windows under back-pressure, changes
+at window edges, padded words), a random bench with small windows, unit
+benches of the window and run units against references written from the
+specification, and a bench where the controller feeds the monitor and a
+stuck macro raises the alarm; the block, limit and random benches share one
+environment module (tests/tb/health/common/tb_health_env.sv).
+
+- `make coverage`: 100 % of 142 line, 176 branch and 425 expression points
+  (one exclusion: the CSR read-data default arm), 47 of 47 cover points of
+  the test plan (doc/health.rst section 17).
+- `make formal`: 6 proofs by k-induction (alarm, window at DATA_W 32 and 1,
+  run, group, and the whole block with the configuration guarantee), 104
+  assertions; each property is also a bound concurrent assertion every
+  health bench runs.
+- `make mutants`: 30 one-line faults (seed 6113, 19 in control logic), all 30
+  caught by a bench.
+- `make pnr-health` and `make pnr-report-health` (outside CI, release 1.0
+  RTL, unchanged since): ASAP7 at 400 MHz with delays on all ports, every net
+  routed, no DRC violation, setup and hold met (figures below). `make gate`:
+  all 868 flops have a reset, reset from unknown values leaves every one
+  known, both probes caught, 14 top-bench runs against the model pass.
 
 Key generator (`puf_keygen`, doc/keygen.rst): RTL of every unit with
-checkers; C model over DPI with self-test (FIPS 180-4 examples, BCH with 0 to
-16 errors, both command flows and every error code); Python rewrite
-cross-checked with it, with galois' BCH(255,191) and with hashlib (8,372
-checks). Benches: SHA-256 (FIPS 180-4 examples and every length class), BCH
-encoder, BCH decoder (0 to t errors in random and adversarial positions, t+1
-to 2t errors, constructed mis-decodes), repetition stage at REP_LEN 1, 5, 15,
-and the top level at REP_LEN 1, 5, 15 (noise at 0, 1, 5 and 10 %, chosen
-error positions, every error code, abort and alarm in every phase, stream
-stalls, reset, the key port): 36 runs. Every released key is compared with
-the model and with SHA-256 of the enrolled response.
+checkers. ENROLL, RECONSTRUCT and ABORT are registered in the CSRs (STATUS.BUSY
+covers the start cycle), so no path runs from the Wishbone inputs into the
+command FSM; w is hashed once, its whole 512-bit blocks into a kept midstate
+from which the final blocks of the check and the key messages are compressed
+(doc/keygen.rst section 4.5 gives the layout and why it stays sound); the
+command's last response word must carry `resp_last_i`, else FRAMING with no
+key and no helper data. C model over DPI with self-test (FIPS 180-4 examples,
+BCH with 0 to 16 errors, both command flows, every error code, FRAMING);
+Python rewrite cross-checked with it, with galois' BCH(255,191) and with
+hashlib. Benches: SHA-256 (FIPS 180-4 examples, every length class, blocks
+from a loaded midstate), BCH encoder, syndrome unit, Berlekamp-Massey, Chien
+search, BCH decoder, KDF framer (both messages, midstate hand-over, REP_LEN 1,
+5 and 15), repetition stage, a directed top-level bench, and the top level at
+REP_LEN 1, 5, 15 (noise at 0 to 10 %, chosen error positions, every error
+code, the same-cycle order of abort, alarm and each phase's own error,
+FRAMING and `resp_last_i` on every word, STATUS in every cycle of both
+commands, reset in every phase, abort and alarm in every phase, stream
+stalls, the key port). A bench where the controller with the macro model
+feeds the key generator over its response stream: enrollment, then
+reconstructions under fresh noise streams in ALL, SCREENED and PURE at the
+measured vote counts, and another chip that never gives the enrolled key.
+Every released key is compared with the model and with SHA-256 of its
+message.
+
+- `make coverage`: 100 % of 264 line points, 267 of 268 branch and 611 of
+  614 expression points, 79 of 81 cover points (doc/keygen.rst section 21);
+  15 exclusions (elaboration-time table functions, three unreachable default
+  arms) and each miss with its reason (tests/cover/keygen/misses.txt).
+- `make formal`: 9 proofs by k-induction (FSM and CSRs at REP_LEN 5, 1 and
+  15; decoder schedule; key register; the whole block at REP_LEN 5), 108
+  assertions: one command at a time, key_valid only after matching check
+  words, zeroize after every command end, the 83-cycle decoder schedule, the
+  key cleared on acknowledge; each also a bound concurrent assertion.
+- `make mutants`: 30 one-line faults (seed 7229, 16 in control logic): 29
+  caught by a bench, 1 waived with its reason in the table.
+- `make gate` (outside CI, netlist from the flow's synth step): every reset
+  pin driven by `rst_ni`, the flops without reset are the helper RAM array,
+  reset from unknown values leaves every reset flop known, both probes
+  caught, 14 top-bench runs at REP_LEN 5 against the model pass.
+
+Self-test (`puf_selftest`, doc/selftest.rst): RTL with checkers: the AND-OR
+multiplexer on the macro inputs with the ownership hand-over rule, a 127-bit
+LFSR challenge generator, the sequencer running TIMING, BIAS, CONSISTENCY,
+DELAY and STAGE in a fixed order over the controller's own `puf_eval_ctrl` and
+synchronizer cells, the per-stage result RAM behind `puf_ram_1r1w`, CONFLICT,
+the strap, Wishbone slave and interrupt. C model of every test over the
+project's delay model with a fault layer (dead stage, r2/r3 swapped, r2 or r3
+stuck, delay select stuck, arbiter offsets) and self-test; the SV macro model
+wraps the controller's with those faults and late, missing and stuck done.
+Benches: multiplexer and sequencer units, the block with the macro (every
+test's pass and fail, every fault, each error, limits at and one past, ERR
+cases, reset mid-run in every test, the strap, interrupts, the result RAM),
+and the controller and the self-test on one macro (controller runs before
+and after a self-test bit exact with the controller's model, hand-over,
+CONFLICT, reset in every phase, the strap), at N_STAGES 64 and 128 and
+EVAL_CYCLES 4 and 7; every count, latency, RESULT word and verdict bit exact
+with the model. The fault/test matrix of doc/selftest.rst section 10 is
+measured over 16 chips per fault in the model's self-test. `make
+pnr-selftest` and `make pnr-report-selftest` (outside CI): ASAP7 at 400 MHz
+with delays on all ports, every net routed, no DRC violation, setup and hold
+met at WC and BC (figures below).
+
+Link (`puf_link`, doc/link.rst): RTL with checkers: receiver (glitch filter,
+auto-baud on the preamble, edge classification, resynchronization),
+transmitter (slot timer, push-pull or open-drain drive, read-back collision
+check), stop-and-wait link layer with retries and a per-ROLE back-off, one TX
+and two RX frame buffers behind `puf_ram_1r1w`, the client byte streams and
+the host FIFO route, Wishbone slave and interrupt. Benches: receiver,
+transmitter and link-layer unit benches; a line-level bench against a bench
+encoder and decoder written from the specification (every frame type and
+length, host route, NAK, duplicates, lost ACK, retries, auto-baud from 16 to
+4,000 cycles per bit, clock offsets, class boundaries, glitches around the
+filter, cut frames, stuck line, collision and back-off, RX overflow, reset and
+disable mid-frame, interrupts, counters, ERR cases, at MAX_PAYLOAD 64 and 8
+and in both roles); a two-instance bench on two clocks over a wired-AND line
+model with pull-up delay, glitches and bit errors (random traffic with a
+scoreboard of delivered messages at +10 % and -10 %, collisions, lost ACK,
+clock sweeps, message rate). CRC values come from Python's
+`binascii.crc_hqx` (tests/cases/link_crc16_vectors.txt with its generator).
+Several runs fail today (known issues).
+
+Authentication (`puf_auth`, doc/auth.rst): specification of the three-pass
+protocol of ISO/IEC 9798-4 with HMAC-SHA-256 (message bytes, MAC inputs,
+session key, both roles' state machines, codes, lockout, registers,
+zeroization, cycle budget, a worked example); RTL of both roles with checkers
+(HMAC engine over the key generator's SHA-256 core with the padded-key
+midstates kept per key load, key and session key registers readable by no
+register, lockout unit, protocol sequencer, Wishbone slave); a Python model of
+both roles (hmac, hashlib) with self-test on the RFC 4231 cases and the
+worked example; a unit bench of the HMAC engine against the RFC 4231 keys,
+the worked example and random cases (midstates reused over several MACs,
+zeroize inside a MAC and a key load, reset); a HEAD bench in which the bench
+plays the ARM, the link's client streams, the key port and the rng stream,
+with every message, MAC, session key and lockout length from the model's C
+reference: good sessions, a counterfeit arm and a reflected T_H, a replayed
+M3, a tampered T_A, truncated, long and wrong-type messages, timeouts in
+every wait, link failures, alarm and self-test failure idle and in a
+session, PROVISION with `provision_en_i` low and high, lockout and its
+back-off, ABORT, CLEAR and reset in a session, ERR cases.
 
 ## Measured figures
 
@@ -181,22 +314,40 @@ the model and with SHA-256 of the enrolled response.
 | health monitor alarm latency from the offending word | 4 cycles | 4 (doc/health.rst) | `make test` (health benches) |
 | health monitor layout, ASAP7, 400 MHz: nets routed, DRC, WC setup, BC hold worst slack | 7,163 of 7,163, 0, +634.83 ps, +1.22 ps | all, 0, >= 0, >= 0 | `make pnr-health`, `make pnr-report-health` |
 | health monitor area, standard cells after routing (without fill) | 960.9 um^2, 7,559 cells | | `make pnr-health`, `make pnr-report-health` |
-| key generator, last response word to key_valid, REP_LEN 5 (reconstruction / enrollment) | 499 / 414 cycles | at most 1,000 | `make test` (keygen top bench) |
+| key generator, last response word to key_valid, reconstruction, REP_LEN 1 / 5 / 15 | 227 / 395 / 815 cycles | at most 1,000 | `make test` (keygen top bench) |
+| the same, enrollment | 142 / 310 / 730 cycles | at most 1,000 | `make test` (keygen top bench) |
 | key generator, failed reconstructions at 5 % input bit error, REP_LEN 5 | 0 of 300 | (measured, no target) | `make test` (keygen top bench) |
-| controller line / branch coverage, cover points | 100 % / 100 % / 79 of 79 | 90 % / 90 % / all | `make coverage` |
+| key generator fed by the controller: failed reconstructions (ALL V 175 early exit REP_LEN 5; SCREENED V 175 early exit REP_LEN 5; ALL V 203 REP_LEN 1; SCREENED V 203 REP_LEN 1; PURE V 683 early exit REP_LEN 1) | 0 of 2, 2 of 2, 3 of 4, 0 of 4, 2 of 3 (one chip each); another chip's response: 5 of 5 refused | (measured, no target) | `make test` (keygen ctrl bench) |
+| self-test evaluation period, no idle cycle between evaluations of a test | 8 cycles (EVAL_CYCLES 4), 0 idle | EVAL_CYCLES+4 | `make test` (selftest benches) |
+| self-test false fails of a healthy chip at the reset limits | 0 of 200 chips (N_STAGES 64), 0 of 50 (128) | (measured; the specification sizes the limits for about 1e-5 per run) | `make test` (selftest model) |
+| link: largest clock difference decoded without error, clk/16 / 1 Mbit/s | at least 14 % / at least 11 % (both signs; each sweep ends there) | at least 10 % | `make test` (link_pair sweeps) |
+| link: 64-byte messages per second, clk/16 / 1 Mbit/s | 41,179 (41,475 with the clocks 10 % apart, target 41,490) / 1,650 | back-to-back with only the turnaround gap: 41,195 / 1,650 | `make test` (link_pair rate runs) |
+| authentication HMAC engine: key load / MAC cycles | 137 / 136 | at most 140 (doc/auth.rst section 13) | `make test` (auth hmac bench) |
+| authentication HEAD: last byte of M1 to first byte of M2 (key loaded / key load still running) | 144 / 255 cycles | at most 400 | `make test` (auth head bench) |
+| authentication HEAD: last byte of M3 to first byte of M4 | 140 cycles | at most 300 | `make test` (auth head bench) |
+| line / branch / expression coverage, cover points: controller | 100 % / 100 % / 100 % / 79 of 79 | 90 % / 90 % / 90 % / all | `make coverage` |
+| the same, health monitor | 100 % / 100 % / 100 % / 47 of 47 | 90 % / 90 % / 90 % / all | `make coverage` |
+| the same, key generator | 100 % / 99.6 % / 99.5 % / 79 of 81 | 90 % / 90 % / 90 % / all | `make coverage` |
+| the same, self-test and link (not yet held to the targets) | self-test 98.9 % / 100 % / 100 % / none written; link 99.0 % / 96.9 % / 96.3 % / none written; authentication 90.2 % / 88.0 % / 90.2 % / none written | 90 % / 90 % / 90 % / all | `make coverage` |
+| self-test layout, ASAP7, 400 MHz, delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 15,692 of 15,692, 0, +586.16 ps, +0.27 ps | all, 0, >= 0, >= 0 | `make pnr-selftest`, `make pnr-report-selftest` |
+| self-test area, standard cells after routing (without fill) | 2,118.6 um^2, 16,463 cells | | `make pnr-selftest`, `make pnr-report-selftest` |
 | controller layout, ASAP7, 400 MHz, delays on all ports: nets routed | 13,580 of 13,580 | all | `make pnr`, `make pnr-report` |
 | router DRC violations | 0 | 0 | `make pnr`, `make pnr-report` |
 | setup worst slack after routing, WC corner | +467.16 ps | >= 0 | `make pnr`, `make pnr-report` |
 | hold worst slack after routing, BC corner | +4.56 ps | >= 0 | `make pnr`, `make pnr-report` |
 | controller area, standard cells after routing (without fill) | 1,834.6 um^2, 14,342 cells (11,775 after synthesis) | | `make pnr`, `make pnr-report` |
-| CI wall time on this machine (8 cores, a clean clone, nothing else running): lint 15 s, elab 4 s, test 619 s, coverage 355 s, formal 7 s, mutants 173 s | 1,176 s | about 30 minutes | `bash .ci/run` |
+| key generator layout, ASAP7, 400 MHz, delays on all ports, after global routing: WC setup worst slack, hold worst slack, hold violations | +332.41 ps, +10.07 ps, 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-keygen` (reports in build/keygen_pnr/reports) |
+| key generator area after synthesis | 4,476.9 um^2, 32,668 cells | | `make pnr-keygen` |
+| CI wall time on this machine (8 cores, a clean clone, beside a layout run and other builds): lint 35 s, elab 12 s, test 2,748 s, coverage 8 s, formal 23 s, mutants 921 s | 3,754 s | about 30 minutes, `make test` about 10 | `bash .ci/run` |
 
 The reliability standard error at the vote counts found is 0.27 % to 0.29 %.
 
 ## Known issues
 
-Each line is a missed target, a failing or missing test, or a weakness found
-by a probe, a review or a run; none of them fails CI.
+Each line is a missed target, a failing or missing test, a feature not yet
+built, or a weakness found by a probe, a review or a run; none of them fails
+CI. The runs that fail today are listed with their reasons in
+tests/known_issues.txt, where the bench runner reads them.
 
 Controller:
 
@@ -210,29 +361,37 @@ Controller:
   PURE needs 683 with early exit and 637 without, which should agree
   statistically. Counted per chip instead of per pair, PURE's standard error
   with early exit is 0.32 %, just over the 0.3 % the sample is sized for.
-- `make test` takes about 10 minutes here (619 s in a full CI run on a clean
-  clone with nothing else running, 817 s beside other builds), at or over the
-  ten minutes the requirements aim at; most of it is building the bench
-  variants.
+- CI time: one `bash .ci/run` on a clean clone, beside a layout run (four
+  router threads) and other builds, took lint 35 s, elab 12 s, `make test`
+  2,748 s, coverage 8 s, formal 23 s, mutants 921 s (3,754 s in all): far over the ten
+  minutes of `make test` and the half hour of the whole run that the
+  requirements aim at. Every bench variant is now built once with coverage
+  instrumentation (1.4 to 2 times a plain build) so that `make coverage`
+  only merges; 72 variants of six blocks are built, the largest (the link's
+  line-level bench, the controller's top bench, the key generator's top
+  bench) for several minutes each. Not measured on a quiet machine.
 - Layout (`make pnr`, outside CI) was run twice this release with the 10 ps
   hold repair margin now in flow/config.mk, after three earlier runs had left
   hold -1.41 ps, a stalled clock tree (20 ps margin) and -0.04 ps (5 ps
   margin): on the previous RTL every target was met (WC setup +473.99 ps, BC
   hold +5.35 ps), and on this release's RTL too (figures above). The hold
   margin left is a few picoseconds, on sequencer and FIFO flop-to-flop paths.
-- The gate-level runs are zero-delay and functional (no SDF), at N_STAGES 64
-  only; the reset check reads outputs only, so an unreset flop whose output
-  is masked would pass it (a probe that cut the DONE cause flop's reset was
-  not caught while IRQ_ENABLE is 0).
+- The gate-level runs are zero-delay and functional (no SDF), at the default
+  parameters only. In the controller's gate run the 33 response-FIFO
+  read-register flops (which have a reset) become unknown after reset,
+  because the empty FIFO reads its unwritten head row every cycle; outputs
+  stay known (listed as `from_ram` in tests/tb/gate/controller/no_reset.txt).
 - The program RAM's read register is shared by the host's PROG reads (while
   idle) and the sequencer, so a timing path runs from `wb_adr_i` through the
   read-address multiplexer into the register that the sequencer decodes; it is
   blocked functionally by the flop-driven select, and no timing exception
   covers it. `resp_ready_i` reaches the FIFO read pointer and the RAM read
   enables combinationally, as section 16 specifies.
-- Verilator's line and branch points do not look into the logic of `assign`
-  statements, so 100 % line and branch coverage overstates how much decision
-  logic the runs exercise; covergroup bins are merged across configurations
+- Verilator 5.052's FSM coverage (`--coverage-fsm`) instruments only a
+  clocked `case` without a reset branch, so it finds no FSM in any block of
+  this project (0 points); the keygen's phase arcs are cover points instead.
+  Expression coverage fills the gap that line and branch points leave in the
+  logic of `assign` statements. Covergroup bins are merged across configurations
   (the evaluation-length bins are the union over EVAL_CYCLES 2, 4 and 8, whose
   per-configuration maxima only the eval bench's histogram checks).
 - The formal proofs hold at the parameter sets listed in formal/*.sby, not at
@@ -251,47 +410,145 @@ Controller:
   in the LFSR checker at N_STAGES 36 (the RTL's own value was right); the
   checker states the shift as a vector expression.
 
+
 Health monitor:
 
 - Its layout met hold by +1.22 ps at the fast corner (a group-count flop
   to its neighbour), with the 5 ps hold repair margin of flow/health/config.mk;
   one run was made.
-- No unit benches; the per-unit timing is seen only through the block's
-  outputs and registers. Counter saturation is tested by a marked white-box
-  preload of the counter flops (2^32 transfers are out of reach), and the
-  padded last words of the limit bench are packed by the bench, not by the
-  controller.
+- Unit benches exist for the window and run units only; the tap, group,
+  alarm, CSR and host units are seen through the block's outputs and
+  registers (their line, branch and expression points are all hit).
+  Counter saturation is tested by a marked white-box preload of the counter
+  flops (2^32 transfers are out of reach), and the padded last words of the
+  limit bench are packed by the bench, not by the controller.
 - Padding zeros of a group's partial last word are tested as response bits,
   so monitored programs should push multiples of 32 bits; PROP_LAST, PROP_MIN
   and PROP_MAX show the weight of response windows to the host; the stuck
   test holds the previous group's signature until it is disabled or reset.
+- Planted fault H30 (a reset value of the window-end flop) is caught only by
+  an internal consistency assertion of a property module, not by an output
+  check.
 
 Key generator:
 
-- Not taken through layout: synthesis and OpenSTA at the slow corner before
-  placement gave 32,196 cells, 4,304 um^2 and a worst setup slack of
-  +510.5 ps at 400 MHz (`resp_data_i` through the majority into the INNER
-  adder); hold was not analysed.
-- CTRL.ABORT, ENROLL and RECONSTRUCT reach the command FSM combinationally
-  from the Wishbone inputs (doc/keygen.rst section 18), the kind of path the
-  controller removed in this release; it met timing before placement
-  (+864 ps).
-- Reconstruction exceeds 1,000 cycles from the last response word at
-  REP_LEN 13 and 15 (771 and 1,179 cycles); the target applies at the
-  default REP_LEN 5 (499).
-- `resp_last_i` is ignored: a command counts RESP_WORDS words, since the
-  controller's FIFO commits at most its depth per PUSH.
+- Layout (`make pnr-keygen`, outside CI, 10 ps hold repair margin) was
+  started twice: the first run, on the RTL before this release's changes,
+  was stopped in detailed routing when the RTL changed; the second, on this
+  RTL, passed global routing with setup +332.41 ps at the slow corner and no
+  hold violation (worst +10.07 ps), and was stopped for time in the
+  detailed router, with 8,117 violations left after its first iteration
+  (about 75 minutes of routing on a loaded machine). So there is no routed
+  result: routing, DRC and post-route setup and hold at WC and BC are not
+  shown, and `make gate` ran on the netlist of the flow's synth step only.
+- Fed by the controller, reconstructions fail where a chip has a marginal
+  stage-1 bit: its flip changes the feedback and with it the whole response,
+  beyond what the code corrects. The bench's counts are one chip per run and
+  give no rate; a probe on the C models alone (not in CI) gave 7 of 200
+  failures for ALL and for SCREENED at V 175 with early exit (40 chips x 5),
+  19 of 200 for ALL at V 203 and 14 of 100 for PURE at V 683 at REP_LEN 1. The
+  controller's 95 % per-bit reliability does not make a 1,280-bit response
+  reconstruct every time.
+- A KEY_CLEAR accepted in a command's completing cycle leaves `key_valid_o`
+  high for one cycle. A misaligned stream whose last word happens to carry
+  `resp_last_i` passes FRAMING and fails later with DECODE or CHECK.
+- Planted fault K09 (an extra helper-RAM read in enrollment's RESP phase) is
+  waived without an equivalence proof (reason in tests/mutants/keygen.tsv).
+- The coverage points missed: the Chien search's eight-roots-in-one-step term
+  and its branch, two wait-counter bits no timeout sets, the rng word at its
+  timeout limit (a bench gap), and a key load while a key is valid, which the
+  specification makes unreachable (a test-plan point written in error).
+- The unit benches list their checker files one by one and do not run the
+  new property modules; the top, ctrl and directed benches do.
+- The enrollment half of the checker "key only after a matching check value"
+  compares the written data with the net it came from.
 - A key carries at most 191 bits of entropy given the helper data (k = 191).
 - The 5 % failure-rate sample (0 of 300) shows no gross failure but cannot
   resolve the expected rate (about 1e-10).
-- Not tested: the same-cycle priority of ABORT over HEALTH over a phase's own
-  error; the syndrome, Berlekamp-Massey and Chien sub-units and the KDF framer
-  on their own (only through the decoder and the top); reset during an
-  enrollment; `resp_last_i` toggling. The C model works per command, not per
-  cycle, so STATUS.PHASE during a command and the cycle budget are checked
-  against the specification's schedule, not the model.
-- The Python rewrite of the key generator model was written from the
-  specification alongside the C model, with different algorithms where
-  possible (classical Berlekamp-Massey, generator from the field, SHA-256
-  constants from the primes), not by a different author; galois decodes
-  every third case to keep the cross-check under a minute.
+- The C model works per command, not per cycle, so STATUS.PHASE during a
+  command, the same-cycle priorities and the cycle budget are checked against
+  the specification's schedule, not the model; each priority case is hit at
+  one cycle with one seed per REP_LEN. The Python rewrite of the model was
+  written from the specification alongside the C model, with different
+  algorithms where possible, not by a different author; galois decodes every
+  third case to keep the cross-check under a minute.
+
+Self-test:
+
+- Its layout (`make pnr-selftest`, 10 ps hold repair margin) met hold by
+  +0.27 ps at the fast corner (result RAM read register to the Wishbone
+  read-data flop); one complete run (an earlier trial stopped in detailed
+  routing when its time ran out).
+- Stages below FIRST (46 at N_STAGES 64) are not judged: a dead stage there
+  is caught by no test at the reset limits, because in the additive delay
+  model (delay offset 10 against stage weights of sigma 1) its reliable flips
+  are too rare to tell from a dead stage.
+- The reset limits are sized for N_STAGES 64 to 128; at 32 to 48 the
+  false-fail rate of DELAY and STAGE rises (doc/selftest.rst section 9).
+- A done stuck high after the self-test took the macro keeps it (the
+  hand-over rule), so busy stays high and neither pass nor fail rises;
+  integrators use busy or fail.
+- Arbiter offsets below about 8 units pass BIAS, and a late done inside the
+  window passes unless the host lowers LAT_MAX.
+- ERR_TEST is ambiguous for an error raised in a result-valid cycle, and an
+  ABORT latching at the edge where ownership would rise is not specified;
+  the benches keep aborts and conflicts out of both cycles.
+- The sequencer's unit interface differs from section 16 in three details
+  without effect at the block's ports (no EVAL_CYCLES parameter, the
+  multiplexer has no clock or reset, the `second` tag set on TIMING's delay
+  12 evaluations).
+- No coverage test plan, proofs or planted faults yet; its coverage figures
+  are printed by `make coverage` and not held to the targets.
+- Verilator -Wall needs a waiver file (rtl/selftest/puf_selftest_lint.vlt,
+  one rule on the controller's package, with its reason), not a waiver beside
+  the line, because that package is the controller's.
+
+Link:
+
+- The runs listed in tests/known_issues.txt fail: an answer, a DATA frame
+  after an ACK and a repeat after a NAK or an ACK timeout start one to two
+  cycles later than doc/link.rst sections 8.3 and 8.5 allow (the
+  frame-complete register is not counted there), so the 64-byte message rate
+  at clk/16 misses its figure by a hair; glitches narrower than FILTER still
+  cause code violations at clk/16 with a 5 % clock difference; a sender reset
+  after its peer accepted a SYNC message can lose its next message silently;
+  the two-instance reset run has no result yet.
+- Not taken through layout (`make pnr-link`): a floorplan at 400 MHz gave
+  14,680 cells and +800 ps setup before placement with ideal clocks.
+- Collision read-back needs FILTER + rise time + 4 <= half a bit: FILTER 5 at
+  16 cycles per bit makes every frame collide. A line stuck high is reported
+  as COLLISION. Under a continuous stream from one end the other end gets
+  the line only by winning a collision.
+- The line-level bench builds for several minutes (Verilator inlines every
+  task into one large function); the two-instance runs take one to seven
+  minutes of CPU each.
+- No coverage test plan, proofs or planted faults yet; its coverage figures
+  are printed by `make coverage` and not held to the targets.
+
+Authentication:
+
+- Not yet built: a bench of the ARM role (KEY_TIMEOUT, the ID interrupt,
+  PROV_K), the bench of both RTL roles over two `puf_link` instances on
+  clocks 10 % apart, a replayed M2, counter saturation, a reset while a
+  message is half sent, the layout (`make pnr-auth`), and a coverage test
+  plan, proofs and planted faults. Its coverage figures are printed by
+  `make coverage` and not held to the targets. The HEAD bench's link model
+  keeps TX ready high outside a message, so TX stalls before a message's
+  first byte are not exercised; the RFC 4231 digests are checked in the
+  model's self-test only, since the engine takes 32-byte keys and 41-byte
+  messages.
+- PROV_K in the ARM role is a readable copy of K for one read in a
+  PROVISION exchange (cleared when its last word is read), the one way K
+  reaches the arm's database; the checker of secret reads excepts it.
+- An abort, alarm or timeout while a message is being sent leaves a partial
+  message in the link: the integrator resets or disables the link.
+- The HEAD releases SK only after the link acknowledges M4 while the ARM
+  releases it when M4 arrives: a lost acknowledgement leaves the ARM with SK
+  and the HEAD without.
+- Malformed messages count toward the lockout and a lockout zeroizes K, so
+  someone on the wire can force the key generator to run again.
+- The SHA-256 core stays in the key generator's folder (rtl/keygen), with its
+  package, for now.
+
+System: the system bench with every block together (tests/tb/system) is not
+built yet.
