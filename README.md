@@ -223,9 +223,11 @@ Every released key is compared with the model and with SHA-256 of its
 message.
 
 - `make coverage`: 100 % of 264 line points, 267 of 268 branch and 611 of
-  614 expression points, 79 of 81 cover points (doc/keygen.rst section 21);
+  614 expression points, 80 of 80 cover points (doc/keygen.rst section 21);
   15 exclusions (elaboration-time table functions, three unreachable default
-  arms) and each miss with its reason (tests/cover/keygen/misses.txt).
+  arms) and each miss with its reason (tests/cover/keygen/misses.txt); the
+  test plan's one unreachable point (a key load while a key is valid) is an
+  assertion of the cover module instead.
 - `make formal`: 9 proofs by k-induction (FSM and CSRs at REP_LEN 5, 1 and
   15; decoder schedule; key register; the whole block at REP_LEN 5), 108
   assertions: one command at a time, key_valid only after matching check
@@ -327,7 +329,7 @@ back-off, ABORT, CLEAR and reset in a session, ERR cases.
 | authentication HEAD: last byte of M3 to first byte of M4 | 140 cycles | at most 300 | `make test` (auth head bench) |
 | line / branch / expression coverage, cover points: controller | 100 % / 100 % / 100 % / 79 of 79 | 90 % / 90 % / 90 % / all | `make coverage` |
 | the same, health monitor | 100 % / 100 % / 100 % / 47 of 47 | 90 % / 90 % / 90 % / all | `make coverage` |
-| the same, key generator | 100 % / 99.6 % / 99.5 % / 79 of 81 | 90 % / 90 % / 90 % / all | `make coverage` |
+| the same, key generator | 100 % / 99.6 % / 99.5 % / 80 of 80 | 90 % / 90 % / 90 % / all | `make coverage` |
 | the same, self-test and link (not yet held to the targets) | self-test 98.9 % / 100 % / 100 % / none written; link 99.0 % / 96.9 % / 96.3 % / none written; authentication 90.2 % / 88.0 % / 90.2 % / none written | 90 % / 90 % / 90 % / all | `make coverage` |
 | self-test layout, ASAP7, 400 MHz, delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 15,692 of 15,692, 0, +586.16 ps, +0.27 ps | all, 0, >= 0, >= 0 | `make pnr-selftest`, `make pnr-report-selftest` |
 | self-test area, standard cells after routing (without fill) | 2,118.6 um^2, 16,463 cells | | `make pnr-selftest`, `make pnr-report-selftest` |
@@ -455,9 +457,7 @@ Key generator:
 - Planted fault K09 (an extra helper-RAM read in enrollment's RESP phase) is
   waived without an equivalence proof (reason in tests/mutants/keygen.tsv).
 - The coverage points missed: the Chien search's eight-roots-in-one-step term
-  and its branch, two wait-counter bits no timeout sets, the rng word at its
-  timeout limit (a bench gap), and a key load while a key is valid, which the
-  specification makes unreachable (a test-plan point written in error).
+  and its branch, and two wait-counter bits no timeout sets.
 - The unit benches list their checker files one by one and do not run the
   new property modules; the top, ctrl and directed benches do.
 - The enrollment half of the checker "key only after a matching check value"
