@@ -180,7 +180,21 @@ def build(name, folder, variant, coverage=None):
     ok = rc == 0 and (out / "Vtb").exists()
     if ok:
         stamp_file.write_text(want)
+        prune(out)
     return ok
+
+
+# After a good build a folder keeps the executable, its stamp and log, and
+# what the runs write. The generated C++ and its objects (up to some
+# hundred MB per coverage build) go, so that make test's 70-odd builds fit on a
+# machine with little disk; the next change of an input rebuilds from scratch.
+GENERATED_SUFFIXES = (".cpp", ".h", ".o", ".d", ".a", ".mk")
+
+
+def prune(out):
+    for path in out.iterdir():
+        if path.is_file() and path.name.endswith(GENERATED_SUFFIXES):
+            path.unlink()
 
 
 def build_stamp(name, variant):
