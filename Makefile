@@ -5,6 +5,10 @@ RTL_F := rtl/sojourn_puf.f
 CHK_F := rtl/checkers/checkers.f
 RTL_SRC := $(shell cat $(RTL_F))
 CHK_SRC := $(shell cat $(CHK_F) 2>/dev/null)
+# The SHA-256 core shared by the key generator and the authentication
+# sequencer, with its own package, file list and checker.
+SHA256_F := rtl/sha256/puf_sha256.f
+SHA256_CHK_F := rtl/sha256/checkers/checkers.f
 HEALTH_F := rtl/health/puf_health.f
 HEALTH_CHK_F := rtl/health/checkers/checkers.f
 KEYGEN_F := rtl/keygen/puf_keygen.f
@@ -51,6 +55,9 @@ lint-verilator:
 	  verilator --lint-only -Wall --top-module sojourn_puf $$params -f $(RTL_F) || exit 1; \
 	  verilator --lint-only -Wall --top-module sojourn_puf $$params -f $(RTL_F) -f $(CHK_F) || exit 1; \
 	done
+	@echo "verilator -Wall puf_sha256"
+	verilator --lint-only -Wall --top-module puf_sha256 -f $(SHA256_F)
+	verilator --lint-only -Wall --top-module puf_sha256 -f $(SHA256_F) -f $(SHA256_CHK_F)
 	@echo "verilator -Wall puf_health"
 	verilator --lint-only -Wall --top-module puf_health -f $(HEALTH_F)
 	verilator --lint-only -Wall --top-module puf_health -f $(HEALTH_F) -f $(HEALTH_CHK_F)
@@ -83,6 +90,8 @@ lint-verilator:
 lint-slang:
 	slang -q --top sojourn_puf $(RTL_SRC)
 	slang -q --top sojourn_puf $(RTL_SRC) $(CHK_SRC)
+	slang -q --top puf_sha256 $(shell cat $(SHA256_F))
+	slang -q --top puf_sha256 $(shell cat $(SHA256_F) $(SHA256_CHK_F))
 	slang -q --top puf_health $(shell cat $(HEALTH_F))
 	slang -q --top puf_health $(shell cat $(HEALTH_F) $(HEALTH_CHK_F))
 	slang -q --top puf_keygen $(shell cat $(KEYGEN_F))

@@ -41,15 +41,18 @@ PROVISION exchange carries ID_H and K from an unprovisioned head to the arm
    rng_* <-------->|      |  mac start/done       | key load   | lock events   |
                    |  puf_auth_hmac ------------> puf_auth_keyreg  puf_auth_lock
                    |   (ipad/opad midstates,        (K)                        |
-                   |    puf_kg_sha256)                                         |
+                   |    puf_sha256)                                            |
    key_* <-------->|  puf_auth_keyreg (HEAD: key port)                         |
    sk_* <--------->|  puf_auth_skreg (session key port)                        |
                    +----------------------------------------------------------+
 
-The SHA-256 core is the key generator's ``puf_kg_sha256`` (key generator
-specification, section 8), instantiated as it is. It stays in the key
-generator's folder (``rtl/keygen/``) for now, with its package
-``puf_keygen_pkg``; the file list of ``puf_auth`` lists both files.
+The SHA-256 core is ``puf_sha256`` (key generator specification, section 8),
+the one the key generator instantiates, unchanged. It stands in its own
+folder ``rtl/sha256/`` with its package ``puf_sha256_pkg`` (widths, IV,
+round constants) and its file list ``puf_sha256.f``; the file list of
+``puf_auth`` lists those two files and nothing of the key generator. Its
+bound checker (``rtl/sha256/checkers/``) is part of the block's checker
+list.
 
 2. Parameters
 =============
@@ -672,7 +675,7 @@ puf_auth_fsm       the sequencer of section 7: RX parser (shift register), TX re
                    nonces, received tag, wait counter, compare; link, rng and key-port
                    handshakes; MAC requests to the HMAC engine; SK load strobe
 puf_auth_keyreg    K: load from ``key_i`` (HEAD) or KEY word writes (ARM); zeroize
-puf_auth_hmac      midstates and MACs over ``puf_kg_sha256``: ``key_load``,
+puf_auth_hmac      midstates and MACs over ``puf_sha256``: ``key_load``,
                    ``mac_start`` with domain and three fields, ``mac_done``, ``mac``;
                    ``ready``, ``mid_valid``; zeroize
 puf_auth_lock      CONSEC, lockout length and LOCK_LEFT with the tick prescaler

@@ -46,7 +46,7 @@ key port.
                                   | cw, 256 b  |<>| puf_kg_bch_dec|     | words|
                                   +--+---------+  | syn, bm, chien|     v      |
                                      | w words    +---------------+  +--------+-----+
-                                     +------------------------------>| puf_kg_sha256 |
+                                     +------------------------------>| puf_sha256    |
                                                   (to the framer)    +------+--------+
                                                                             | digest
                                key_valid_o, key_o <-- puf_kg_keyreg <-------+
@@ -580,8 +580,17 @@ s+51 .. s+82  CHIEN         32 steps, rotate, flip from the search
 s+83          done          ``dec_fsm_done_o``, fail and OUTER valid
 ============  ============  ================================================
 
-8. SHA-256 core (``puf_kg_sha256``)
-===================================
+8. SHA-256 core (``puf_sha256``)
+================================
+
+The core is shared with the authentication sequencer (``puf_auth``, whose
+HMAC engine runs it from its midstates): it stands in ``rtl/sha256/``
+(``puf_sha256.sv``, its package ``puf_sha256_pkg`` with the word and digest
+widths, the IV and the round constants, its file list ``puf_sha256.f`` and its
+checker in ``rtl/sha256/checkers/``), and every block that instantiates it
+lists those files. Its port names are those of its first user, the key
+generator's units (kdf, fsm), in every block. It was ``puf_kg_sha256`` in
+``rtl/keygen/``, with the same ports and behaviour.
 
 One 512-bit block compression per run, one round per cycle, with a loadable
 and readable chaining value; the core knows nothing of the key generator's
@@ -1192,7 +1201,7 @@ signal named for one destination may fan out to others, as listed.
     bm_chien_lambda_i, chien_dec_flip_o[7:0]`` (combinational, 0 outside a
     step), ``chien_dec_roots_o[3:0]`` (flips so far), ``fsm_all_zeroize_i``.
 
-``puf_kg_sha256``
+``puf_sha256`` (``rtl/sha256/``, package ``puf_sha256_pkg``)
   ``kdf_sha_start_i, kdf_sha_first_i, kdf_sha_load_i,
   kdf_sha_state_i[255:0], kdf_sha_word_valid_i, kdf_sha_word_i[31:0],
   sha_kdf_word_ready_o, sha_kdf_done_o``, ``sha_fsm_digest_o[255:0]`` (the
@@ -1228,7 +1237,9 @@ unit                   change
                        cycle); ``csr_host_busy_o`` includes the start cycle
 ``puf_kg_fsm``         new input ``resp_last_i``; ``fsm_csr_status_o`` covers the
                        start cycle (busy, cmd, phase START, err_code NONE)
-``puf_kg_sha256``      new inputs ``kdf_sha_load_i``, ``kdf_sha_state_i[255:0]``;
+``puf_sha256``         moved from ``rtl/keygen/puf_kg_sha256.sv`` to
+                       ``rtl/sha256/puf_sha256.sv`` (section 8), its constants from
+                       ``puf_keygen_pkg`` to ``puf_sha256_pkg``; new inputs ``kdf_sha_load_i``, ``kdf_sha_state_i[255:0]``;
                        ``sha_fsm_digest_o`` documented as the chaining value after
                        every block; with load low, behaviour unchanged
 ``puf_kg_kdf``         new outputs ``kdf_sha_load_o``, ``kdf_sha_state_o[255:0]``,

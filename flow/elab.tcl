@@ -1,7 +1,8 @@
 # Elaboration check (make elab): Yosys reads each top level through slang and
 # fails on a latch, a combinational loop, an undriven or a multiply driven
-# net: the controller at N_STAGES 64, 36 and 128, the health monitor at its
-# default parameters, the key generator at REP_LEN 5, 1 and 15, the self-test
+# net: the controller at N_STAGES 64, 36 and 128, the SHA-256 core shared by
+# the key generator and the authentication sequencer, the health monitor at
+# its default parameters, the key generator at REP_LEN 5, 1 and 15, the self-test
 # at its default and both ends of N_STAGES and EVAL_CYCLES, the link at
 # MAX_PAYLOAD 64, 1 and 255, the authentication sequencer in both roles.
 proc read_list {path} {
@@ -28,6 +29,7 @@ set controller [read_list rtl/sojourn_puf.f]
 foreach n_stages {64 36 128} {
   elab_top sojourn_puf $controller [list -G N_STAGES=$n_stages]
 }
+elab_top puf_sha256 [read_list rtl/sha256/puf_sha256.f] {}
 elab_top puf_health [read_list rtl/health/puf_health.f] {}
 set keygen [read_list rtl/keygen/puf_keygen.f]
 foreach rep_len {5 1 15} {

@@ -18,7 +18,8 @@ prep -top puf_kg_bch_dec
 [file files.f]
 puf_keygen_pkg.sv
 puf_ram_1r1w.sv
-puf_kg_sha256.sv
+puf_sha256_pkg.sv
+puf_sha256.sv
 puf_kg_rep.sv
 puf_kg_bch_enc.sv
 puf_kg_bch_syn.sv
@@ -42,7 +43,8 @@ puf_keygen_prop_bind.sv
 [files]
 ../rtl/keygen/puf_keygen_pkg.sv
 ../rtl/puf_ram_1r1w.sv
-../rtl/keygen/puf_kg_sha256.sv
+../rtl/sha256/puf_sha256_pkg.sv
+../rtl/sha256/puf_sha256.sv
 ../rtl/keygen/puf_kg_rep.sv
 ../rtl/keygen/puf_kg_bch_enc.sv
 ../rtl/keygen/puf_kg_bch_syn.sv

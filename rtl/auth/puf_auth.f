@@ -1,6 +1,6 @@
-rtl/keygen/puf_keygen_pkg.sv
+rtl/sha256/puf_sha256_pkg.sv
 rtl/auth/puf_auth_pkg.sv
-rtl/keygen/puf_kg_sha256.sv
+rtl/sha256/puf_sha256.sv
 rtl/auth/puf_auth_host_if.sv
 rtl/auth/puf_auth_csr.sv
 rtl/auth/puf_auth_keyreg.sv

@@ -157,7 +157,7 @@ module puf_auth_hmac
   assign hmac_sha_word_valid = (hmac_state_q != AU_HM_IDLE) && (hmac_idx_q != IDX_DONE);
   assign hmac_sha_word = hmac_block[AU_BLOCK_WORDS-1-int'(hmac_idx_q[IDX_W-2:0])];
 
-  puf_kg_sha256 u_sha256 (
+  puf_sha256 u_sha256 (
       .clk_i,
       .rst_ni,
       .kdf_sha_start_i(hmac_sha_start),

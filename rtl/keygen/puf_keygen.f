@@ -1,6 +1,7 @@
+rtl/sha256/puf_sha256_pkg.sv
 rtl/keygen/puf_keygen_pkg.sv
 rtl/puf_ram_1r1w.sv
-rtl/keygen/puf_kg_sha256.sv
+rtl/sha256/puf_sha256.sv
 rtl/keygen/puf_kg_rep.sv
 rtl/keygen/puf_kg_bch_enc.sv
 rtl/keygen/puf_kg_bch_syn.sv

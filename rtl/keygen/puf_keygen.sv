@@ -285,7 +285,7 @@ module puf_keygen
       .fsm_all_zeroize_i   (fsm_all_zeroize)
   );
 
-  puf_kg_sha256 u_sha256 (
+  puf_sha256 u_sha256 (
       .clk_i,
       .rst_ni,
       .kdf_sha_start_i     (kdf_sha_start),

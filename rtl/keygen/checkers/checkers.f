@@ -1,4 +1,4 @@
-rtl/keygen/checkers/puf_kg_sha256_chk.sv
+rtl/sha256/checkers/puf_sha256_chk.sv
 rtl/keygen/checkers/puf_kg_rep_chk.sv
 rtl/keygen/checkers/puf_kg_bch_enc_chk.sv
 rtl/keygen/checkers/puf_kg_bch_syn_chk.sv
@@ -13,6 +13,7 @@ rtl/keygen/checkers/puf_kg_helper_buf_chk.sv
 rtl/keygen/checkers/puf_kg_keyreg_chk.sv
 rtl/keygen/checkers/puf_keygen_top_chk.sv
 rtl/keygen/checkers/puf_keygen_bind.sv
+rtl/sha256/checkers/puf_sha256_bind.sv
 rtl/keygen/checkers/puf_kg_fsm_prop.sv
 rtl/keygen/checkers/puf_kg_csr_prop.sv
 rtl/keygen/checkers/puf_kg_bch_dec_prop.sv

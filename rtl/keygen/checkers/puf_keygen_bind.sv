@@ -1,6 +1,5 @@
 // Attaches the bound checker modules to every instance of the key generator's
-// units. Compiled for simulation and formal only, never for synthesis.
-bind puf_kg_sha256 puf_kg_sha256_chk u_sha256_chk (.*);
+// units (the SHA-256 core's checker: rtl/sha256/checkers/puf_sha256_bind.sv). Compiled for simulation and formal only, never for synthesis.
 bind puf_kg_rep puf_kg_rep_chk #(.REP_LEN(REP_LEN)) u_rep_chk (.*);
 bind puf_kg_bch_enc puf_kg_bch_enc_chk u_bch_enc_chk (.*);
 bind puf_kg_bch_syn puf_kg_bch_syn_chk u_bch_syn_chk (.*);

@@ -1,4 +1,4 @@
-// Bench checker bound to puf_kg_sha256 inside the top bench: after a
+// Bench checker bound to puf_sha256 inside the top bench: after a
 // zeroize edge the digest output is 0 (key generator specification section
 // 15).
 `timescale 1ns / 1ps

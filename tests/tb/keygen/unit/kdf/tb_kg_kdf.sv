@@ -85,7 +85,7 @@ module tb_kg_kdf
       .fsm_all_zeroize_i   (zeroize)
   );
 
-  puf_kg_sha256 u_sha (
+  puf_sha256 u_sha (
       .clk_i               (clk),
       .rst_ni              (rst_ni),
       .kdf_sha_start_i     (sha_start),

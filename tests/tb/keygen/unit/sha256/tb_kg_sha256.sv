@@ -1,4 +1,4 @@
-// Unit bench of puf_kg_sha256 (key generator specification section 8): the
+// Unit bench of puf_sha256 (key generator specification section 8): the
 // FIPS 180-4 example digests, random messages of every padding class against
 // the C model block by block, the block timing with random word stalls,
 // zeroize and reset in the middle of a block, and the loadable chaining
@@ -50,7 +50,7 @@ module tb_kg_sha256
   logic   [255:0] digest;
   logic           zeroize = 1'b0;
 
-  puf_kg_sha256 u_dut (
+  puf_sha256 u_dut (
       .clk_i               (clk),
       .rst_ni              (rst_ni),
       .kdf_sha_start_i     (start),

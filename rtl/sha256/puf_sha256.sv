@@ -1,24 +1,24 @@
-// SHA-256 compression core, one round per cycle, starting a block from the IV,
-// a loaded chaining value or its own. The schedule runs two words ahead and
-// h + K + W one round ahead, so every register input passes through a
-// carry-save tree and a single 32-bit add (key generator specification 8).
-module puf_kg_sha256
-  import puf_keygen_pkg::*;
+// SHA-256 compression core of the key generator and the authentication
+// sequencer, one round per cycle, from the IV, a loaded chaining value or its
+// own. Schedule two words ahead, h + K + W one round ahead: each register input
+// is a carry-save tree and one 32-bit add (key generator specification 8).
+module puf_sha256
+  import puf_sha256_pkg::*;
 (
-    input  logic                 clk_i,
-    input  logic                 rst_ni,
-    input  logic                 kdf_sha_start_i,
-    input  logic                 kdf_sha_first_i,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    kdf_sha_start_i,
+    input  logic                    kdf_sha_first_i,
     // Left unconnected, the load defaults off and the core starts only from
     // the IV or its own chaining value, as it did before the load was added.
-    input  logic                 kdf_sha_load_i = 1'b0,
-    input  logic [ KG_KEY_W-1:0] kdf_sha_state_i = '0,
-    input  logic                 kdf_sha_word_valid_i,
-    input  logic [KG_WORD_W-1:0] kdf_sha_word_i,
-    output logic                 sha_kdf_word_ready_o,
-    output logic                 sha_kdf_done_o,
-    output logic [ KG_KEY_W-1:0] sha_fsm_digest_o,
-    input  logic                 fsm_all_zeroize_i
+    input  logic                    kdf_sha_load_i = 1'b0,
+    input  logic [SHA_DIGEST_W-1:0] kdf_sha_state_i = '0,
+    input  logic                    kdf_sha_word_valid_i,
+    input  logic [  SHA_WORD_W-1:0] kdf_sha_word_i,
+    output logic                    sha_kdf_word_ready_o,
+    output logic                    sha_kdf_done_o,
+    output logic [SHA_DIGEST_W-1:0] sha_fsm_digest_o,
+    input  logic                    fsm_all_zeroize_i
 );
 
   localparam int unsigned CNT_W = 7;
@@ -43,7 +43,7 @@ module puf_kg_sha256
   localparam int unsigned IDX_G = 6;
   localparam int unsigned IDX_H = 7;
 
-  typedef logic [KG_WORD_W-1:0] word_t;
+  typedef logic [SHA_WORD_W-1:0] word_t;
 
   // Carry-save form of a sum: the value is sum + carry (mod 2^32).
   typedef struct packed {
@@ -152,7 +152,7 @@ module puf_kg_sha256
     end else if (fsm_all_zeroize_i) begin
       sha_k_q <= '0;
     end else if (sha_k_en) begin
-      sha_k_q <= KG_SHA_K[sha_cnt_q[5:0]];
+      sha_k_q <= SHA_K[sha_cnt_q[5:0]];
     end
   end
 
@@ -192,12 +192,12 @@ module puf_kg_sha256
   // the digest output.
   always_comb begin
     for (int i = 0; i < WORDS; i++) begin
-      sha_state_in[i] = kdf_sha_state_i[KG_KEY_W-1-KG_WORD_W*i-:KG_WORD_W];
+      sha_state_in[i] = kdf_sha_state_i[SHA_DIGEST_W-1-SHA_WORD_W*i-:SHA_WORD_W];
     end
   end
 
   assign sha_init = kdf_sha_first_i || kdf_sha_load_i;
-  assign sha_start_value = kdf_sha_first_i ? KG_SHA_IV : kdf_sha_load_i ? sha_state_in : sha_hash_q;
+  assign sha_start_value = kdf_sha_first_i ? SHA_IV : kdf_sha_load_i ? sha_state_in : sha_hash_q;
 
   always_comb begin
     sha_work_d = sha_work_q;
@@ -277,7 +277,7 @@ module puf_kg_sha256
   // the digest after a message's last block.
   always_comb begin
     for (int i = 0; i < WORDS; i++) begin
-      sha_fsm_digest_o[KG_KEY_W-1-KG_WORD_W*i-:KG_WORD_W] = sha_hash_q[i];
+      sha_fsm_digest_o[SHA_DIGEST_W-1-SHA_WORD_W*i-:SHA_WORD_W] = sha_hash_q[i];
     end
   end
 

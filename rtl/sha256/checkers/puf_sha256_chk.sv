@@ -1,45 +1,45 @@
-// Bound checker of puf_kg_sha256: start only while idle, the start's chaining
+// Bound checker of puf_sha256: start only while idle, the start's chaining
 // value (IV, loaded state or its own), words taken only in block cycles 0 ..
 // 15, a stall freezes the core, the done strobe follows the final add, and
 // zeroize clears the state. Simulation and formal only.
-module puf_kg_sha256_chk
-  import puf_keygen_pkg::*;
+module puf_sha256_chk
+  import puf_sha256_pkg::*;
 (
-    input logic                                clk_i,
+    input logic                                    clk_i,
     // The reset is both the unit's asynchronous flop reset and the
     // properties' disable condition, sampled at the clock.
     /* verilator lint_off SYNCASYNCNET */
-    input logic                                rst_ni,
+    input logic                                    rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input logic                                kdf_sha_start_i,
-    input logic                                kdf_sha_first_i,
-    input logic                                kdf_sha_load_i,
-    input logic [ KG_KEY_W-1:0]                kdf_sha_state_i,
-    input logic                                kdf_sha_word_valid_i,
-    input logic                                sha_kdf_word_ready_o,
-    input logic                                sha_kdf_done_o,
-    input logic [ KG_KEY_W-1:0]                sha_fsm_digest_o,
-    input logic                                fsm_all_zeroize_i,
-    input logic                                sha_busy_q,
-    input logic [          6:0]                sha_cnt_q,
-    input logic [          7:0][KG_WORD_W-1:0] sha_work_q,
-    input logic [         15:0][KG_WORD_W-1:0] sha_sched_q,
-    input logic [KG_WORD_W-1:0]                sha_pre_q,
-    input logic [          7:0][KG_WORD_W-1:0] sha_hash_q
+    input logic                                    kdf_sha_start_i,
+    input logic                                    kdf_sha_first_i,
+    input logic                                    kdf_sha_load_i,
+    input logic [SHA_DIGEST_W-1:0]                 kdf_sha_state_i,
+    input logic                                    kdf_sha_word_valid_i,
+    input logic                                    sha_kdf_word_ready_o,
+    input logic                                    sha_kdf_done_o,
+    input logic [SHA_DIGEST_W-1:0]                 sha_fsm_digest_o,
+    input logic                                    fsm_all_zeroize_i,
+    input logic                                    sha_busy_q,
+    input logic [             6:0]                 sha_cnt_q,
+    input logic [             7:0][SHA_WORD_W-1:0] sha_work_q,
+    input logic [            15:0][SHA_WORD_W-1:0] sha_sched_q,
+    input logic [  SHA_WORD_W-1:0]                 sha_pre_q,
+    input logic [             7:0][SHA_WORD_W-1:0] sha_hash_q
 );
 
   localparam logic [6:0] CHK_LAST_LOAD = 7'd15;
   localparam logic [6:0] CHK_FINAL = 7'd66;
 
-  logic                      chk_stall;
-  logic [7:0][KG_WORD_W-1:0] chk_state_words;
+  logic                       chk_stall;
+  logic [7:0][SHA_WORD_W-1:0] chk_state_words;
 
   assign chk_stall = sha_busy_q && sha_cnt_q <= CHK_LAST_LOAD && !kdf_sha_word_valid_i;
 
   // The loaded state has H0 in its top word, as the digest output.
   always_comb begin
     for (int i = 0; i < 8; i++) begin
-      chk_state_words[i] = kdf_sha_state_i[KG_KEY_W-1-KG_WORD_W*i-:KG_WORD_W];
+      chk_state_words[i] = kdf_sha_state_i[SHA_DIGEST_W-1-SHA_WORD_W*i-:SHA_WORD_W];
     end
   end
 
@@ -84,7 +84,7 @@ module puf_kg_sha256_chk
   a_first_loads_iv :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     kdf_sha_start_i && kdf_sha_first_i && !fsm_all_zeroize_i
-    |=> sha_hash_q == KG_SHA_IV && sha_work_q == KG_SHA_IV);
+    |=> sha_hash_q == SHA_IV && sha_work_q == SHA_IV);
   a_load_state :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     kdf_sha_start_i && kdf_sha_load_i && !kdf_sha_first_i && !fsm_all_zeroize_i
