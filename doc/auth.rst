@@ -400,11 +400,10 @@ Two guards keep every MAC on the midstates of K: MID ends with NOKEY when
 the engine is idle without valid midstates (the key was zeroized), and MAC
 ends with NOKEY in any cycle in which the midstates are not valid.
 
-An end in TX leaves a message half offered: the link drops a partial
-message only at its own reset, so an integrator resets or disables the link
-after an ABORT or ALARM in TX (the link's status then reports DISABLED).
-The sequencer does not wait for the strobe of a message it abandoned; a
-strobe that comes in another state is ignored.
+An end in TX never leaves a message half offered to the link: section 7.6
+completes it so that the link drops it. The sequencer does not wait in
+TX_WAIT for the strobe of a message it abandoned, but it offers no byte of
+its next message before that strobe (section 7.6).
 
 7.5 END
 -------
@@ -418,7 +417,71 @@ In END (one cycle) with code C:
   lockout rule of section 9.2;
 * the session state is zeroized (section 10).
 
-All counters saturate at their all-ones value.
+Every counter saturates, none wraps: OK_COUNT, FAIL_COUNT, LOCK_COUNT and
+PROV_COUNT (32 bits) hold at 0xFFFF_FFFF, CONSEC at 255 (section 9.2); the
+received-length count holds at 127 (any length above 57 is malformed
+anyway); LOCK_LEFT counts down and stops at 0; the wait counter of
+section 7.1 never passes the timeout value, at which its state ends; the
+byte count of section 7.6 ends each message at its last byte (at most 256).
+
+7.6 Link TX stream: whole messages only
+---------------------------------------
+
+The link's client stream (link specification, section 4) has no abort: a
+message ends only with the transfer that carries ``cli_tx_last_i``, and the
+bytes taken before it wait in the link's TX buffer for it. The one outcome
+the contract gives for a message that must not go out is LENGTH: a message
+longer than MAX_PAYLOAD is taken to its last byte and dropped, never sent,
+and its strobe comes in the cycle after its last transfer (link
+specification, sections 4 and 4.1). MAX_PAYLOAD is at most 255 (link
+specification, section 2), so no link sends a message of 256 bytes.
+
+A message is *open* from the transfer of its first byte to the transfer of
+its last byte. The sequencer *cuts* a message when it leaves TX for END (an
+event of section 7.4: ``alarm_i``, ``selftest_fail_i``, CTRL.ABORT or
+CTRL.CLEAR, MSG_TIMEOUT) while the message is still open after that
+cycle's transfer. Then:
+
+* From the cycle after the cut, ``lnk_tx_valid_o`` stays high in every cycle
+  until the message's last transfer, whatever the sequencer does meanwhile,
+  and the message is completed to exactly 256 bytes: 0x00 bytes, with
+  ``lnk_tx_last_o`` on the 256th. The link takes and drops it (status
+  LENGTH): no byte of it, the bytes taken before the cut included, reaches
+  the line, and the peer sees no message (its own timeout ends its
+  session). The filler carries nothing of the message: the TX register is
+  zeroized at the END of the cut.
+* Hold rule: a byte offered and not taken in the cycle of the cut stays
+  offered, unchanged and with its last flag, until taken, and the filler
+  follows it; when that byte is the message's last byte the message ends
+  with it, whole as built (and the link sends it). A ``puf_link`` with
+  ROUTE = 1 takes a byte in every cycle of a message (its
+  ``cli_tx_ready_o`` is low only from a last transfer to its strobe, link
+  specification, section 4.1), so the byte of the cut cycle is taken in it;
+  the held byte arises only with a link whose ROUTE was changed in the
+  middle of a message.
+* A cut takes at most 255 cycles with the link taking a byte per cycle. It
+  runs beside the sequencer, which goes through END and IDLE and may start
+  the next exchange; STATUS.BUSY and STATE do not show it. Only ``rst_ni``
+  stops it.
+
+An end with no byte of the message taken (a timeout or an event in TX
+while the link still holds a message, or before the link took the first
+byte) withdraws the offer: the link holds nothing of it. A message whose
+last byte was taken is whole: when the sequencer leaves TX_WAIT before its
+strobe the link still sends it and strobes it later.
+
+One message at a time (link specification, section 4: a client waits for
+the strobe before its next message): after the last transfer of any
+message, whole, cut or abandoned in TX_WAIT, ``lnk_tx_valid_o`` stays low
+until that message's ``lnk_tx_done_i`` strobe. A TX step whose message has
+to wait for it waits with its MSG_TIMEOUT running. The strobe seen in
+TX_WAIT therefore always belongs to the message just sent; a strobe in any
+other state only ends that wait.
+
+Integration: ``puf_auth`` and its ``puf_link`` share ``rst_ni``. A reset of
+the link alone loses its message in flight without a strobe (link
+specification, section 12), and a reset of ``puf_auth`` alone would leave
+an open message in the link; with one reset neither happens.
 
 8. Key
 ======
@@ -506,8 +569,8 @@ zeroized at                   K    MID   NONCE   SESSION  SK   PROV_K
 ============================  ===  ====  ======  =======  ===  ======
 reset                         yes  yes   yes     yes      yes  yes
 CTRL.CLEAR                    yes  yes   yes     yes      yes  yes
-lockout start                 yes  yes   yes     yes      yes  no
-``alarm_i`` or                yes  yes   yes     yes      yes  no
+lockout start                 yes  yes   yes     yes      yes  yes
+``alarm_i`` or                yes  yes   yes     yes      yes  yes
 ``selftest_fail_i`` (every
 cycle while high)
 END of every session          ARM  ARM   yes     yes      no   no
@@ -520,8 +583,7 @@ core's state (its zeroize input). ID_H (public) is not zeroized. K, MID and
 SK clear at the edge of the event (the CTRL.CLEAR action, the lockout's END,
 each cycle of ``alarm_i`` or ``selftest_fail_i``); NONCE and SESSION clear
 at the END edge that the event causes (section 7.4), or are already zero
-outside a session. The ARM's PROV_K clears at the edge after the CLEAR
-action or the PROV_K[7] read.
+outside a session. The ARM's PROV_K clears as section 15.1 says.
 
 11. Host interface and register map
 ===================================
@@ -568,8 +630,9 @@ offset          name         access  fields (reset value 0 unless noted)
 0x04C           LOCK_COUNT   RO      [31:0] lockouts started
 0x050           PROV_COUNT   RO      [31:0] provisionings with code 0
 0x080 + 4i      KEY[i]       W       ARM only, i = 0..7: K bytes 4i..4i+3; KEY_WAIT only
-0x0A0 + 4i      PROV_K[i]    RO      ARM only, i = 0..7: K of the last P2; a read of
-                                     PROV_K[7] clears all eight (section 15)
+0x0A0 + 4i      PROV_K[i]    RO      ARM only, i = 0..7: K bytes 4i..4i+3 of the last good
+                                     P2, 0 when zeroized; a read of PROV_K[7] zeroizes
+                                     all eight (section 15.1)
 ==============  ===========  ======  ==========================================================
 
 11.3 Wishbone ERR cases
@@ -659,6 +722,31 @@ is high. This is safe only if:
 After provisioning the head's ``provision_en_i`` is low and every P1 is
 refused with PROV_DENIED (a counting failure).
 
+15.1 When PROV_K is readable
+----------------------------
+
+ARM only. The arm's processor reads K after a PROVISION exchange to store it
+in its database; PROV_K[0..7] holds it for that read and for nothing else:
+
+* Load: at the edge closing the DECIDE of a P2 received whole in a PROVISION
+  exchange (type 0x22 and 41 bytes, section 7.3), a DECIDE that no event of
+  section 7.4 ends; the exchange then ends with code 0. Nothing else loads
+  PROV_K: a RESULT, a malformed or late message, a timeout, an event or a
+  START session leave it as it was.
+* Read: from the cycle after the load, PROV_K[i] reads K bytes 4i..4i+3
+  (byte 4i in bits 31:24). Reads of PROV_K[0] to PROV_K[6] change nothing
+  and may come in any order and be repeated. A read of PROV_K[7] returns its
+  word and zeroizes all eight at the edge that closes its acceptance cycle,
+  so K is read whole once.
+* Zeroized (all eight words 0, reads return 0) at the edge of: the read of
+  PROV_K[7]; the CTRL.CLEAR action; a lockout's start (the END edge,
+  section 9.2); every cycle with ``alarm_i`` or ``selftest_fail_i`` high;
+  reset. A zeroization at the load edge wins over the load.
+* HEAD: PROV_K and KEY are unmapped (a read or write gets ERR, section
+  11.3). No register of the HEAD returns K, a midstate, SK or any part of
+  them, in any state: the HEAD's K leaves the block only in a P2 on the
+  link, while ``provision_en_i`` is high.
+
 16. Units
 =========
 
@@ -671,9 +759,10 @@ puf_auth_host_if   Wishbone slave: address decode, ERR rules of section 11.3, re
                    ACK/ERR/data; to the CSR: write and read strobes with offset and data
 puf_auth_csr       registers of section 11.2, IRQ; to the FSM: configuration, CTRL strobes;
                    from the FSM: status, END events, ID_H, PROV_K
-puf_auth_fsm       the sequencer of section 7: RX parser (shift register), TX register,
-                   nonces, received tag, wait counter, compare; link, rng and key-port
-                   handshakes; MAC requests to the HMAC engine; SK load strobe
+puf_auth_fsm       the sequencer of section 7: RX parser (shift register), TX register and
+                   the TX stream of section 7.6 (byte count, cut completion, strobe
+                   owed), nonces, received tag, wait counter, compare; link, rng and
+                   key-port handshakes; MAC requests to the HMAC engine; SK load strobe
 puf_auth_keyreg    K: load from ``key_i`` (HEAD) or KEY word writes (ARM); zeroize
 puf_auth_hmac      midstates and MACs over ``puf_sha256``: ``key_load``,
                    ``mac_start`` with domain and three fields, ``mac_done``, ``mac``;
@@ -857,6 +946,54 @@ Widths use the package constants (``AU_WORD_W`` 32, ``AU_KEY_W`` 256,
 
 Checkers (``rtl/auth/checkers``, bound by ``puf_auth_bind``) assert the
 stream handshakes (valid and payload held until ready on the TX stream, one
-strobe awaited per message, rng and RX ready only in their states), that SK
-loads only after a matching compare, that no register read returns K, the
-midstates or SK, and that CMP lasts one cycle.
+strobe awaited per message, rng and RX ready only in their states), the
+rules of section 7.6 (an open message offered in every cycle to its last
+byte, every message's length one of its role's message lengths or 256, the
+filler 0x00, no byte offered while a strobe is owed), that SK loads only
+after a matching compare, that no register read returns K, the midstates or
+SK (PROV_K of the ARM excepted), that PROV_K holds only what section 15.1
+allows, and that CMP lasts one cycle. The SHA-256 core's own checker
+(``rtl/sha256/checkers``) is bound to it as well.
+
+17. Weaknesses and what the integrator does
+===========================================
+
+Properties of the protocol itself, not of this implementation; the RTL
+does not change them.
+
+* **M4 asymmetry.** The HEAD loads SK after its RESULT(0) went out with link
+  status 0; the ARM loads SK only when it receives that RESULT. When M4 is
+  lost for the ARM (its RX timeout ran out first, CTRL.ABORT, an alarm) the
+  HEAD holds SK and the ARM ends TIMEOUT_MSG or ABORT without it. The
+  reverse also occurs: the ARM's link took M4 but the HEAD's link saw no ACK
+  in all its attempts (status NO_ACK, link specification, section 8.4), so
+  the ARM holds SK and the HEAD ends LINK without it. Neither end can tell
+  from its own result that the other holds SK. M4 carries no MAC either, so
+  any party on the link can forge or suppress the RESULT, which moves the
+  ARM's outcome but gives no one SK (SK needs K). What the integrator
+  does: SK is a *candidate* until confirmed. The HEAD's consumer keeps SK in
+  the port (``sk_ack_i`` low) and uses it only after the first message from
+  the ARM that verifies under SK (key confirmation by the application's
+  first authenticated message, sent by the ARM), and acknowledges
+  (``sk_ack_i``, which zeroizes the port) SK that no such message confirms
+  within the application's own timeout. The ARM, when it ends without SK
+  after sending M3, starts a new session: the next DECIDE row 7 at the
+  HEAD clears the unconfirmed SK (section 10).
+* **Lockout as a denial of service.** Every counting failure (section 9.1)
+  is caused by what the HEAD receives, and a malformed message or an M3
+  with a wrong T_A needs no key: any party that can send frames on the
+  link can drive CONSEC to FAIL_LIMIT and keep the HEAD locked: a
+  malformed message counts even during a lockout (DECIDE row 8) and
+  replaces LOCK_LEFT with the new, longer length, up to LOCK_BASE x
+  2^LOCK_SHIFT_MAX ticks, so one such message per lockout suffices. The lockout cannot be
+  dropped: it bounds the rate of sessions that an attacker can use against
+  the head. What the integrator does: keeps the link a physical connection
+  inside the arm (the connector of the tool head), which an attacker must
+  reach; chooses FAIL_LIMIT, LOCK_BASE and LOCK_SHIFT_MAX for the downtime
+  the application tolerates (at the reset values at most 42 ms per
+  renewal); reports, at the ARM, a run of REFUSED with REMOTE = LOCKED and,
+  at the HEAD, the LOCK interrupt and LOCK_COUNT to the application as a
+  tamper or wiring fault instead of retrying without end. A reset ends a
+  lockout (section 9.2), so the application's recovery may reset the head
+  once the fault is cleared.
+
