@@ -256,9 +256,12 @@ module puf_auth_csr
     end
   end
 
-  // PROV_K (ARM): K of the last P2, cleared by CLEAR and by the read of its
-  // last word, so the factory processor takes it exactly once.
-  assign csr_prov_k_clear = csr_clear_q || csr_rd_prov_k_last;
+  // PROV_K (ARM): K of the last good P2, zeroized by the read of its last
+  // word (the factory processor takes it exactly once), by CLEAR, a
+  // lockout's start and every cycle of an alarm or self-test failure
+  // (specification 15.1). A zeroize at the load edge wins.
+  assign csr_prov_k_clear = csr_clear_q || csr_rd_prov_k_last || lock_csr_start_i ||
+                            fsm_csr_status_i.zeroize;
   assign csr_prov_k_en = ROLE_ARM && (csr_prov_k_clear || fsm_csr_status_i.prov_load);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -64,6 +64,10 @@ module puf_auth_fsm
   localparam bit ROLE_ARM = (ROLE == 1);
   localparam logic [AU_LEN_W-1:0] LEN_MAX = '1;
   localparam logic [1:0] RNG_LAST = 2'd3;
+  // A cut message is completed to 256 bytes, one more than any link's
+  // MAX_PAYLOAD, so the link drops it whole (section 7.6).
+  localparam int unsigned TX_CNT_W = 8;
+  localparam logic [TX_CNT_W-1:0] CUT_LAST = '1;
 
   typedef logic [AU_TX_W-1:0] tx_msg_t;
 
@@ -132,6 +136,22 @@ module puf_auth_fsm
   logic         [ AU_TX_LEN_W-1:0] fsm_tx_left_d;
   logic         [ AU_TX_LEN_W-1:0] fsm_tx_left_q;
   logic                            fsm_tx_en;
+  // TX stream of section 7.6: bytes of the open message, cut completion,
+  // the byte held at a cut, and the strobe owed by the last message.
+  logic         [    TX_CNT_W-1:0] fsm_tx_count_q;
+  logic                            fsm_tx_cut_q;
+  logic                            fsm_tx_cut_set;
+  logic                            fsm_tx_keep_q;
+  logic         [             7:0] fsm_tx_keep_byte_q;
+  logic                            fsm_tx_keep_last_q;
+  logic                            fsm_tx_keep_set;
+  logic                            fsm_tx_owed_q;
+  logic                            fsm_tx_offer;
+  logic                            fsm_tx_xfer;
+  logic                            fsm_tx_xfer_last;
+  logic                            fsm_tx_open_after;
+  logic         [             7:0] fsm_tx_msg_byte;
+  logic                            fsm_tx_msg_last;
   logic         [AU_TIMEOUT_W-1:0] fsm_wait_q;
   logic         [AU_TIMEOUT_W-1:0] fsm_wait_limit;
   logic                            fsm_timed;
@@ -144,6 +164,7 @@ module puf_auth_fsm
   logic                            fsm_ev_selftest;
   logic                            fsm_ev_abort;
   logic                            fsm_ev_timeout;
+  logic                            fsm_ev_any;
   logic                            fsm_rx_fire;
   logic                            fsm_rx_capture;
   logic                            fsm_tx_fire;
@@ -193,6 +214,7 @@ module puf_auth_fsm
   end
 
   assign fsm_ev_timeout = fsm_timed && (fsm_wait_q == fsm_wait_limit);
+  assign fsm_ev_any = fsm_ev_alarm || fsm_ev_selftest || fsm_ev_abort || fsm_ev_timeout;
 
   // ---------------------------------------------------------------------
   // Stream handshakes.
@@ -204,10 +226,29 @@ module puf_auth_fsm
   assign fsm_rx_fire = lnk_rx_valid_i && lnk_rx_ready_o;
   assign fsm_rx_capture = fsm_rx_fire && ((fsm_state_q == AU_ST_RX) || !ROLE_ARM);
 
-  assign lnk_tx_valid_o = (fsm_state_q == AU_ST_TX);
-  assign lnk_tx_data_o = fsm_tx_shreg_q[AU_TX_W-1-:8];
-  assign lnk_tx_last_o = (fsm_tx_left_q == AU_TX_LEN_W'(1));
-  assign fsm_tx_fire = lnk_tx_valid_o && lnk_tx_ready_i;
+  // TX stream (section 7.6). The sequencer's own message is offered only in
+  // TX, with no cut being completed and no strobe owed; a cut message is
+  // offered in every cycle until its 256th byte, whatever the state.
+  assign fsm_tx_offer = (fsm_state_q == AU_ST_TX) && !fsm_tx_cut_q && !fsm_tx_owed_q;
+  assign fsm_tx_msg_byte = fsm_tx_shreg_q[AU_TX_W-1-:8];
+  assign fsm_tx_msg_last = (fsm_tx_left_q == AU_TX_LEN_W'(1));
+  assign lnk_tx_valid_o = fsm_tx_cut_q || fsm_tx_offer;
+  assign lnk_tx_data_o = !fsm_tx_cut_q ? fsm_tx_msg_byte :
+                         fsm_tx_keep_q ? fsm_tx_keep_byte_q : 8'h00;
+  assign lnk_tx_last_o = !fsm_tx_cut_q ? fsm_tx_msg_last :
+                         fsm_tx_keep_q ? fsm_tx_keep_last_q : (fsm_tx_count_q == CUT_LAST);
+  assign fsm_tx_xfer = lnk_tx_valid_o && lnk_tx_ready_i;
+  assign fsm_tx_xfer_last = fsm_tx_xfer && lnk_tx_last_o;
+  assign fsm_tx_fire = fsm_tx_offer && lnk_tx_ready_i;
+
+  // A cut: TX left for END by an event while the message stays open after
+  // this cycle's transfer. A byte offered and not taken in that cycle is
+  // held with its last flag (stream hold rule).
+  assign fsm_tx_open_after = ((fsm_tx_count_q != '0) || fsm_tx_fire) &&
+                             !(fsm_tx_fire && fsm_tx_msg_last);
+  assign fsm_tx_cut_set = (fsm_state_q == AU_ST_TX) && !fsm_tx_cut_q && fsm_ev_any &&
+                          fsm_tx_open_after;
+  assign fsm_tx_keep_set = fsm_tx_cut_set && !fsm_tx_fire;
 
   assign rng_ready_o = (fsm_state_q == AU_ST_RNG);
   assign fsm_rng_fire = rng_valid_i && rng_ready_o;
@@ -563,7 +604,7 @@ module puf_auth_fsm
             fsm_tx_shreg_d = {fsm_tx_shreg_q[AU_TX_W-9:0], 8'h00};
             fsm_tx_left_d = fsm_tx_left_q - 1'b1;
             fsm_tx_en = 1'b1;
-            if (lnk_tx_last_o) fsm_state_d = AU_ST_TX_WAIT;
+            if (fsm_tx_msg_last) fsm_state_d = AU_ST_TX_WAIT;
           end
         end
 
@@ -776,6 +817,46 @@ module puf_auth_fsm
     end
   end
 
+  // Bytes taken of the open message (the sequencer's or a cut one), 0 when
+  // none is open; every message ends at its last byte, at most the 256th.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fsm_tx_count_q <= '0;
+    end else if (fsm_tx_xfer) begin
+      fsm_tx_count_q <= fsm_tx_xfer_last ? '0 : fsm_tx_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fsm_tx_cut_q <= 1'b0;
+    end else if (fsm_tx_cut_set || (fsm_tx_cut_q && fsm_tx_xfer_last)) begin
+      fsm_tx_cut_q <= fsm_tx_cut_set;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fsm_tx_keep_q      <= 1'b0;
+      fsm_tx_keep_byte_q <= '0;
+      fsm_tx_keep_last_q <= 1'b0;
+    end else if (fsm_tx_keep_set || (fsm_tx_keep_q && fsm_tx_xfer)) begin
+      fsm_tx_keep_q      <= fsm_tx_keep_set;
+      fsm_tx_keep_byte_q <= fsm_tx_keep_set ? fsm_tx_msg_byte : '0;
+      fsm_tx_keep_last_q <= fsm_tx_keep_set && fsm_tx_msg_last;
+    end
+  end
+
+  // One message at a time: the strobe of the last message taken whole is
+  // owed until it comes, whatever the state (link specification 4).
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fsm_tx_owed_q <= 1'b0;
+    end else if (fsm_tx_xfer_last || lnk_tx_done_i) begin
+      fsm_tx_owed_q <= fsm_tx_xfer_last;
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Outputs.
   // ---------------------------------------------------------------------
@@ -823,6 +904,7 @@ module puf_auth_fsm
     fsm_csr_status_o.end_prov  = fsm_prov_q;
     fsm_csr_status_o.id_rx     = fsm_id_rx;
     fsm_csr_status_o.prov_load = fsm_prov_load;
+    fsm_csr_status_o.zeroize   = alarm_i || selftest_fail_i;
   end
 
   assign fsm_csr_id_h_o = ROLE_ARM ? fsm_id_q : id_h_i;

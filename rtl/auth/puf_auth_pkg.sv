@@ -247,6 +247,7 @@ package puf_auth_pkg;
     logic        end_prov;   // the ending exchange was a provisioning
     logic        id_rx;      // ARM: M2 received, K asked for
     logic        prov_load;  // ARM: P2 received, PROV_K loads
+    logic        zeroize;    // alarm_i or selftest_fail_i high: PROV_K zeroized
   } auth_fsm_status_t;
 
   /* verilator lint_on UNUSEDPARAM */

@@ -9,8 +9,11 @@ bind puf_auth_fsm puf_auth_fsm_chk #(.ROLE(ROLE)) u_fsm_chk (.*);
 bind puf_auth puf_auth_top_chk #(
     .ROLE(ROLE)
 ) u_top_chk (
-    .secret_key  (u_keyreg.keyreg_key_q),
+    .secret_key(u_keyreg.keyreg_key_q),
     .secret_mid_i(u_hmac.hmac_mid_i_q),
     .secret_mid_o(u_hmac.hmac_mid_o_q),
+    .secret_prov_k(u_csr.csr_prov_k_q),
+    .prov_load(fsm_csr_status.prov_load),
+    .prov_clear(u_csr.csr_clear_q),
     .*
 );

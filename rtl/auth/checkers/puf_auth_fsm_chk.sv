@@ -1,8 +1,8 @@
-// Bound checker of puf_auth_fsm: stream handshakes (TX held until taken, one
-// message in flight until its strobe, rng and RX ready only in their states),
-// the session key only after a matching compare, a one-cycle compare of all
-// 256 bits, and the key port acknowledge (authentication specification 7,
-// 10). Simulation and formal only.
+// Bound checker of puf_auth_fsm: stream handshakes (TX held until taken, no
+// half message, lengths, cut filler, one message in flight until its strobe,
+// rng and RX ready only in their states), the session key only after a
+// matching compare, a one-cycle compare of all 256 bits, and the key port
+// acknowledge (authentication specification 7, 7.6, 10). Simulation, formal.
 module puf_auth_fsm_chk
   import puf_auth_pkg::*;
 #(
@@ -34,24 +34,59 @@ module puf_auth_fsm_chk
     input auth_state_e                fsm_state_q,
     input auth_mac_e                  fsm_mac_kind_q,
     input logic                       fsm_diff_q,
-    input logic        [AU_KEY_W-1:0] fsm_tag_q
+    input logic        [AU_KEY_W-1:0] fsm_tag_q,
+    input logic                       fsm_tx_cut_q,
+    input logic                       fsm_tx_keep_q
 );
 
   localparam bit ROLE_ARM = (ROLE == 1);
+  // A cut message is completed to 256 bytes (section 7.6).
+  localparam logic [8:0] CHK_CUT_LEN = 9'd256;
 
-  logic chk_in_flight_q;
-  logic chk_matched_q;
-  logic chk_compare_kind;
+  logic       chk_open_q;
+  logic [8:0] chk_len_q;
+  logic [8:0] chk_len_now;
+  logic       chk_xfer;
+  logic       chk_len_legal;
+  logic       chk_in_flight_q;
+  logic       chk_matched_q;
+  logic       chk_compare_kind;
 
-  // A message is in flight from its last byte's transfer to its strobe; a
-  // session end abandons it (section 7.4).
+  // A message is in flight from its last byte's transfer to its strobe,
+  // also when the sequencer abandoned it (section 7.6).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chk_in_flight_q <= 1'b0;
     end else if (lnk_tx_valid_o && lnk_tx_ready_i && lnk_tx_last_o) begin
       chk_in_flight_q <= 1'b1;
-    end else if (lnk_tx_done_i || (fsm_state_q == AU_ST_END)) begin
+    end else if (lnk_tx_done_i) begin
       chk_in_flight_q <= 1'b0;
+    end
+  end
+
+  // A message is open from its first byte's transfer to its last byte's;
+  // chk_len_q counts its bytes taken.
+  assign chk_xfer = lnk_tx_valid_o && lnk_tx_ready_i;
+  assign chk_len_now = chk_len_q + 9'd1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_open_q <= 1'b0;
+      chk_len_q  <= '0;
+    end else if (chk_xfer) begin
+      chk_open_q <= !lnk_tx_last_o;
+      chk_len_q  <= lnk_tx_last_o ? '0 : chk_len_now;
+    end
+  end
+
+  // The role's message lengths (section 5), or a cut message's 256.
+  always_comb begin
+    if (ROLE_ARM) begin
+      chk_len_legal = (chk_len_now == 9'(AU_LEN_CHAL)) || (chk_len_now == 9'(AU_LEN_CONF)) ||
+                      (chk_len_now == 9'(AU_LEN_PROV_REQ)) || (chk_len_now == CHK_CUT_LEN);
+    end else begin
+      chk_len_legal = (chk_len_now == 9'(AU_LEN_RESP)) || (chk_len_now == 9'(AU_LEN_RESULT)) ||
+                      (chk_len_now == 9'(AU_LEN_PROV_KEY)) || (chk_len_now == CHK_CUT_LEN);
     end
   end
 
@@ -78,6 +113,7 @@ module puf_auth_fsm_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) lnk_tx_valid_o |-> !$isunknown(
       {lnk_tx_data_o, lnk_tx_last_o}
   ));
+  // An offer is withdrawn only by a session end before its first transfer.
   a_tx_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lnk_tx_valid_o && !lnk_tx_ready_i |=>
@@ -85,7 +121,29 @@ module puf_auth_fsm_chk
       lnk_tx_data_o
   ) && $stable(
       lnk_tx_last_o
-  )) || (fsm_state_q == AU_ST_END));
+  )) || (!chk_open_q && (fsm_state_q == AU_ST_END)));
+  // No half message in the link: an open message is offered to its end.
+  a_no_half_message :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_open_q |-> lnk_tx_valid_o);
+  a_msg_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chk_xfer && lnk_tx_last_o |-> chk_len_legal);
+  a_msg_length_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) chk_len_q < CHK_CUT_LEN);
+  a_cut_offered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fsm_tx_cut_q |-> lnk_tx_valid_o);
+  a_cut_filler :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fsm_tx_cut_q && !fsm_tx_keep_q |-> lnk_tx_data_o == 8'h00);
+  a_cut_ends_at_256 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fsm_tx_cut_q && !fsm_tx_keep_q && chk_xfer && lnk_tx_last_o |-> chk_len_now == CHK_CUT_LEN);
+  a_cut_only_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      fsm_tx_cut_q
+  ) |-> chk_open_q && $past(
+      fsm_state_q == AU_ST_TX
+  ) && (fsm_state_q == AU_ST_END));
   a_one_message_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_in_flight_q |-> !lnk_tx_valid_o);
   a_rng_ready_state :

@@ -2,8 +2,9 @@
 // of a midstate or of SK (PROV_K, the provisioned key of the ARM, excepted),
 // the session key port is 0 while not valid, and no session key while an
 // alarm or self-test failure is present (authentication specification 10,
-// 11). The word compare assumes that no legitimate register value equals a
-// non-zero secret word, true of every value but by chance. Simulation only.
+// 11), PROV_K only as 15.1 allows. The word compare assumes that no
+// legitimate register value equals a non-zero secret word, true of every
+// value but by chance. Simulation only.
 module puf_auth_top_chk
   import puf_auth_pkg::*;
 #(
@@ -27,10 +28,15 @@ module puf_auth_top_chk
     input logic [ AU_KEY_W-1:0] sk_o,
     input logic [ AU_KEY_W-1:0] secret_key,
     input logic [ AU_KEY_W-1:0] secret_mid_i,
-    input logic [ AU_KEY_W-1:0] secret_mid_o
+    input logic [ AU_KEY_W-1:0] secret_mid_o,
+    input logic [ AU_KEY_W-1:0] secret_prov_k,
+    input logic                 prov_load,
+    input logic                 prov_clear,
+    input logic                 lock_start
 );
 
   localparam logic [11:0] PROV_K_MASK = 12'hFE0;
+  localparam logic [11:0] PROV_K_LAST_ADDR = AU_ADDR_PROV_K + 12'h01C;
   localparam bit ROLE_ARM = (ROLE == 1);
 
   logic                chk_read_q;
@@ -89,5 +95,26 @@ module puf_auth_top_chk
   a_no_sk_in_alarm :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     alarm_i || selftest_fail_i |=> !sk_valid_o);
+
+  // PROV_K (section 15.1): loads only at a good P2, zeroized by the read of
+  // its last word, CLEAR, a lockout's start, an alarm or self-test failure.
+  a_prov_k_load_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (secret_prov_k != '0) && (secret_prov_k != $past(
+      secret_prov_k
+  )) |-> $past(
+      prov_load
+  ));
+  a_prov_k_zeroized :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    alarm_i || selftest_fail_i || lock_start || prov_clear |=> secret_prov_k == '0);
+  a_prov_k_read_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wb_cyc_i && wb_stb_i && !wb_we_i && ((wb_adr_i & 12'hFFC) == PROV_K_LAST_ADDR)
+    |=> secret_prov_k == '0);
+  if (!ROLE_ARM) begin : gen_head_no_prov_k
+    a_head_no_prov_k :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) secret_prov_k == '0);
+  end
 
 endmodule
