@@ -51,8 +51,11 @@ the one the key generator instantiates, unchanged. It stands in its own
 folder ``rtl/sha256/`` with its package ``puf_sha256_pkg`` (widths, IV,
 round constants) and its file list ``puf_sha256.f``; the file list of
 ``puf_auth`` lists those two files and nothing of the key generator. Its
-bound checker (``rtl/sha256/checkers/``) is part of the block's checker
-list.
+bound checker and bind file (``rtl/sha256/checkers/checkers.f``) attach to
+every instance of the core in a design, so they are compiled once per
+design: the key generator's checker list carries them, and a bench of
+``puf_auth`` without the key generator adds that list itself (a second
+bind of the same instance name would be an error).
 
 2. Parameters
 =============
@@ -952,8 +955,8 @@ byte, every message's length one of its role's message lengths or 256, the
 filler 0x00, no byte offered while a strobe is owed), that SK loads only
 after a matching compare, that no register read returns K, the midstates or
 SK (PROV_K of the ARM excepted), that PROV_K holds only what section 15.1
-allows, and that CMP lasts one cycle. The SHA-256 core's own checker
-(``rtl/sha256/checkers``) is bound to it as well.
+allows, and that CMP lasts one cycle. The benches also bind the SHA-256
+core's own checker (``rtl/sha256/checkers/checkers.f``, section 1).
 
 17. Weaknesses and what the integrator does
 ===========================================

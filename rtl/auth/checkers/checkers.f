@@ -1,4 +1,3 @@
-rtl/sha256/checkers/puf_sha256_chk.sv
 rtl/auth/checkers/puf_auth_host_if_chk.sv
 rtl/auth/checkers/puf_auth_hmac_chk.sv
 rtl/auth/checkers/puf_auth_keyreg_chk.sv
@@ -6,4 +5,3 @@ rtl/auth/checkers/puf_auth_skreg_chk.sv
 rtl/auth/checkers/puf_auth_fsm_chk.sv
 rtl/auth/checkers/puf_auth_top_chk.sv
 rtl/auth/checkers/puf_auth_bind.sv
-rtl/sha256/checkers/puf_sha256_bind.sv
