@@ -28,10 +28,142 @@ package tb_link_pkg;
     return crc;
   endfunction
 
+  // Half-bit slot levels of a frame (section 5.3).
+  typedef bit slots_t[$];
+
+  // A frame decoded from the wire by the bench decoder.
+  typedef struct {
+    int source;  // 0: end A, 1: end B, 2: bench encoder, -1: unknown
+    realtime start_ns;  // first falling edge
+    realtime end_ns;  // end of the last slot
+    int unsigned preamble_bits;
+    bit delimiter_ok;
+    bytes_t bytes;  // every whole byte after the delimiter
+    int unsigned extra_bits;  // bits after the last whole byte
+    bit code_ok;  // every data slot pair complementary, edges on the slot grid
+    bit timing_ok;  // every edge on a cycle of the sender's clock
+    bit crc_ok;
+    bit complete;  // the byte count agrees with the length byte
+    string problem;  // the first fault found, empty if none
+  } wire_frame_t;
+
+  // The bench's frame utilities are static methods of a class: Verilator
+  // inlines every call of a package function or module task, but keeps a
+  // class method out of line, so that a bench that builds and checks many
+  // frames compiles each of them once. The package functions below call them.
+  class link_util;
+    static function bit [15:0] crc16(input bytes_t data);
+      bit [15:0] crc = 16'hFFFF;
+      foreach (data[i]) crc = crc16_update(crc, data[i]);
+      return crc;
+    endfunction
+
+    static function string bytes_to_string(input bytes_t data);
+      string text = "";
+      foreach (data[i]) text = {text, $sformatf("%02h", data[i])};
+      return text;
+    endfunction
+
+    static function bytes_t build_frame(input byte unsigned header, input bytes_t payload,
+                                        input int length_override);
+      bytes_t frame;
+      bit [15:0] crc;
+      frame.push_back(header);
+      frame.push_back(length_override >= 0 ? byte'(length_override) : byte'(payload.size()));
+      foreach (payload[i]) frame.push_back(payload[i]);
+      crc = crc16(frame);
+      frame.push_back(crc[15:8]);
+      frame.push_back(crc[7:0]);
+      return frame;
+    endfunction
+
+    static function slots_t frame_slots(input bytes_t frame, input int unsigned preamble_bits);
+      slots_t slots;
+      for (int unsigned i = 0; i < preamble_bits; i++) begin
+        slots.push_back(1'b0);
+        slots.push_back(1'b1);
+      end
+      slots.push_back(1'b1);
+      slots.push_back(1'b1);
+      slots.push_back(1'b0);
+      slots.push_back(1'b0);
+      slots.push_back(1'b0);
+      slots.push_back(1'b1);
+      foreach (frame[i]) begin
+        for (int bit_index = 7; bit_index >= 0; bit_index--) begin
+          slots.push_back(!frame[i][bit_index]);
+          slots.push_back(frame[i][bit_index]);
+        end
+      end
+      return slots;
+    endfunction
+
+    static function string frame_to_string(input wire_frame_t frame);
+      return $sformatf(
+          "src %0d at %0.1f ns: pre %0d delim %0b code %0b timing %0b crc %0b complete %0b bytes %s%s",
+          frame.source,
+          frame.start_ns,
+          frame.preamble_bits,
+          frame.delimiter_ok,
+          frame.code_ok,
+          frame.timing_ok,
+          frame.crc_ok,
+          frame.complete,
+          bytes_to_string(
+              frame.bytes
+          ),
+          frame.problem == "" ? "" : {" (", frame.problem, ")"}
+      );
+    endfunction
+    // A frame of a node checked whole against the expected bytes (the line
+    // bench's check of the DUT's frames): preamble length, delimiter, code,
+    // exact timing, CRC, duration; in push-pull use the output enable's last
+    // rise and fall at the frame's start and end. One problem per entry.
+    static function void check_frame(input wire_frame_t frame, input bytes_t expected,
+                                     input int unsigned preamble, input realtime bit_ns,
+                                     input bit push_pull, input bit have_oe, input realtime oe_rise,
+                                     input realtime oe_fall, output string problems[$]);
+      realtime expected_ns;
+      problems.delete();
+      if (frame.source != 0) problems.push_back($sformatf("frame from source %0d", frame.source));
+      if (frame.preamble_bits != preamble) begin
+        problems.push_back($sformatf(
+                           "preamble of %0d bits, PREAMBLE is %0d", frame.preamble_bits, preamble));
+      end
+      if (!frame.delimiter_ok || !frame.code_ok || !frame.timing_ok || !frame.crc_ok || !frame.complete) begin
+        problems.push_back({"bad frame ", frame_to_string(frame)});
+      end
+      if (frame.bytes != expected) begin
+        problems.push_back(
+            {"frame bytes ", bytes_to_string(frame.bytes), ", expected ", bytes_to_string(expected)
+            });
+      end
+      expected_ns = real'(preamble + 3 + 8 * expected.size()) * bit_ns;
+      if (frame.end_ns - frame.start_ns > expected_ns + 0.01 || frame.end_ns - frame.start_ns < expected_ns - 0.01) begin
+        problems.push_back(
+            $sformatf(
+            "frame lasts %0.2f ns, expected %0.2f", frame.end_ns - frame.start_ns, expected_ns));
+      end
+      if (push_pull) begin
+        // Push-pull: the output enable covers exactly the frame.
+        if (!have_oe) begin
+          problems.push_back("no output-enable edges");
+        end else begin
+          if (oe_rise > frame.start_ns + 0.01 || oe_rise < frame.start_ns - 0.01) begin
+            problems.push_back($sformatf(
+                               "oe rose at %0.2f, frame starts at %0.2f", oe_rise, frame.start_ns));
+          end
+          if (oe_fall > frame.end_ns + 0.01 || oe_fall < frame.end_ns - 0.01) begin
+            problems.push_back($sformatf(
+                               "oe fell at %0.2f, frame ends at %0.2f", oe_fall, frame.end_ns));
+          end
+        end
+      end
+    endfunction
+  endclass
+
   function automatic bit [15:0] crc16(input bytes_t data);
-    bit [15:0] crc = 16'hFFFF;
-    foreach (data[i]) crc = crc16_update(crc, data[i]);
-    return crc;
+    return link_util::crc16(data);
   endfunction
 
   function automatic int hex_digit(input byte character);
@@ -97,9 +229,7 @@ package tb_link_pkg;
   endfunction
 
   function automatic string bytes_to_string(input bytes_t data);
-    string text = "";
-    foreach (data[i]) text = {text, $sformatf("%02h", data[i])};
-    return text;
+    return link_util::bytes_to_string(data);
   endfunction
 
   // Frame fields (puf_link specification, section 5.4).
@@ -116,74 +246,19 @@ package tb_link_pkg;
   // the payload size unless length_override is 0 .. 255.
   function automatic bytes_t build_frame(input byte unsigned header, input bytes_t payload,
                                          input int length_override = -1);
-    bytes_t frame;
-    bit [15:0] crc;
-    frame.push_back(header);
-    frame.push_back(length_override >= 0 ? byte'(length_override) : byte'(payload.size()));
-    foreach (payload[i]) frame.push_back(payload[i]);
-    crc = crc16(frame);
-    frame.push_back(crc[15:8]);
-    frame.push_back(crc[7:0]);
-    return frame;
+    return link_util::build_frame(header, payload, length_override);
   endfunction
 
-  // Half-bit slot levels of a frame (section 5.3): the preamble's 1 bits, the
-  // delimiter H H L L L H, then each bit b MSB first as (not b, b).
-  typedef bit slots_t[$];
 
+  // The preamble's 1 bits, the delimiter H H L L L H, then each bit b MSB
+  // first as (not b, b).
   function automatic slots_t frame_slots(input bytes_t frame, input int unsigned preamble_bits);
-    slots_t slots;
-    for (int unsigned i = 0; i < preamble_bits; i++) begin
-      slots.push_back(1'b0);
-      slots.push_back(1'b1);
-    end
-    slots.push_back(1'b1);
-    slots.push_back(1'b1);
-    slots.push_back(1'b0);
-    slots.push_back(1'b0);
-    slots.push_back(1'b0);
-    slots.push_back(1'b1);
-    foreach (frame[i]) begin
-      for (int bit_index = 7; bit_index >= 0; bit_index--) begin
-        slots.push_back(!frame[i][bit_index]);
-        slots.push_back(frame[i][bit_index]);
-      end
-    end
-    return slots;
+    return link_util::frame_slots(frame, preamble_bits);
   endfunction
 
-  // A frame decoded from the wire by the bench decoder.
-  typedef struct {
-    int source;  // 0: end A, 1: end B, 2: bench encoder, -1: unknown
-    realtime start_ns;  // first falling edge
-    realtime end_ns;  // end of the last slot
-    int unsigned preamble_bits;
-    bit delimiter_ok;
-    bytes_t bytes;  // every whole byte after the delimiter
-    int unsigned extra_bits;  // bits after the last whole byte
-    bit code_ok;  // every data slot pair complementary, edges on the slot grid
-    bit timing_ok;  // every edge on a cycle of the sender's clock
-    bit crc_ok;
-    bit complete;  // the byte count agrees with the length byte
-    string problem;  // the first fault found, empty if none
-  } wire_frame_t;
 
   function automatic string frame_to_string(input wire_frame_t frame);
-    return $sformatf(
-        "src %0d at %0.1f ns: pre %0d delim %0b code %0b timing %0b crc %0b complete %0b bytes %s%s",
-        frame.source,
-        frame.start_ns,
-        frame.preamble_bits,
-        frame.delimiter_ok,
-        frame.code_ok,
-        frame.timing_ok,
-        frame.crc_ok,
-        frame.complete,
-        bytes_to_string(
-            frame.bytes
-        ),
-        frame.problem == "" ? "" : {" (", frame.problem, ")"}
-    );
+    return link_util::frame_to_string(frame);
   endfunction
 
   // Register offsets, reset values and fields (puf_link specification,
