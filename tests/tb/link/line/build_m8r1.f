@@ -3,6 +3,12 @@
 -CFLAGS -O0
 -GMAX_PAYLOAD=8
 -GROLE=1
++define+TB_LINK_REGS
++define+TB_LINK_RX_LENGTHS
++define+TB_LINK_TX_LENGTHS
++define+TB_LINK_COLLISION
++define+TB_LINK_STUCK
++define+TB_LINK_HOST_ROUTE
 rtl/puf_ram_1r1w.sv
 rtl/link/puf_link_pkg.sv
 rtl/link/puf_link_host_if.sv

@@ -2,7 +2,8 @@
 // receiver and the bench decoder checks what its transmitter sends, over the
 // wired-AND line model; a Wishbone master and a client on the streams. The
 // expected values follow from the puf_link specification. The test is chosen
-// by +test=NAME, the stimulus seed by +seed=N.
+// by +test=NAME, the stimulus seed by +seed=N; each build variant compiles
+// the tests its build file names (+define+TB_LINK_<TEST>, see the proxies).
 `timescale 1ns / 1ps
 module tb_link_single
   import tb_top_pkg::*;
@@ -141,7 +142,10 @@ module tb_link_single
   string test_name = "regs";
   longint unsigned stim_rng = 64'd1;
   int unsigned errors = 0;
-  longint watchdog_cycles = 20_000_000;
+  // Cycle watchdog: the default (5 ms at 400 MHz) is above every run of
+  // runs.txt that does not set +watchdog=N and ends a hung run in a few
+  // minutes of simulation, under the runner's wall-clock limit.
+  longint watchdog_cycles = 2_000_000;
 
   function automatic void fail(string msg);
     errors++;
@@ -167,6 +171,7 @@ module tb_link_single
 
   function automatic bytes_t random_bytes(int unsigned length);
     bytes_t data;
+    /*verilator unroll_disable*/
     for (int unsigned i = 0; i < length; i++) data.push_back(8'(rand64() >> 24));
     return data;
   endfunction
@@ -212,33 +217,101 @@ module tb_link_single
   always @(negedge link_oe) oe_fall_q.push_back($realtime);
 
   // ---------------------------------------------------------------------------
-  // Proxies. The test tasks are kept out of line (inlined, every call made
-  // one function of 200,000 lines that took the compiler half an hour), and
-  // a task kept out of line may not touch another instance's variables: the
-  // processes below do that for them, on the local copies.
+  // Proxies: the processes below touch the other instances (Wishbone master,
+  // encoder, decoder, line, client) for the test tasks, which work on the
+  // local copies. Verilator inlines every task and function call of a module
+  // and unrolls constant loops, so the bench keeps its call sites small:
+  // the tests are split into build variants by group (+define+TB_LINK_<TEST>
+  // in build_<variant>.f), loops carry unroll_disable, and the frame
+  // utilities are class methods of tb_link_pkg, which stay out of line.
   // ---------------------------------------------------------------------------
 
-  // Wishbone: requests queued by bus_transfer, played as one burst.
+  // Wishbone: requests queued by bus_transfer or by the single accesses
+  // (reg_write, reg_read, expect_reg), played as one burst. The single
+  // accesses' checks (ERR as expected; read data under a mask) are made
+  // here, in one place, instead of at every call site.
+  typedef struct {
+    bit check;  // 0: a request of bus_transfer, its caller checks it
+    bit expect_err;
+    bit compare;  // the read data against expected under mask
+    bit [31:0] expected;
+    bit [31:0] mask;
+    string what;
+  } bus_check_t;
   wb_req_t bus_req_q[$];
+  bus_check_t bus_chk_q[$];
   wb_rsp_t bus_rsp_q[$];
   always begin
     wb_req_t reqs[$];
+    bus_check_t chks[$];
     wb_rsp_t rsps[$];
     @(posedge clk);
     if (bus_req_q.size() != 0 && rst_ni) begin
       reqs = bus_req_q;
+      chks = bus_chk_q;
       bus_req_q.delete();
+      bus_chk_q.delete();
       u_wb.burst(reqs, rsps);
-      foreach (rsps[i]) bus_rsp_q.push_back(rsps[i]);
+      /*verilator unroll_disable*/
+      foreach (rsps[i]) begin
+        if (chks[i].check) bus_check(reqs[i], rsps[i], chks[i]);
+        bus_rsp_q.push_back(rsps[i]);
+      end
     end
   end
 
+  function automatic void bus_check(input wb_req_t req, input wb_rsp_t rsp, input bus_check_t chk);
+    if (rsp.err !== chk.expect_err && req.we) begin
+      fail($sformatf(
+           "write %03h <= %08h sel %h: %s, expected %s",
+           req.adr,
+           req.data,
+           req.sel,
+           rsp.err ? "ERR" : "ACK",
+           chk.expect_err ? "ERR" : "ACK"
+           ));
+    end else if (rsp.err !== chk.expect_err) begin
+      fail($sformatf(
+           "read %03h: %s, expected %s",
+           req.adr,
+           rsp.err ? "ERR" : "ACK",
+           chk.expect_err ? "ERR" : "ACK"
+           ));
+    end
+    if (chk.compare && (rsp.data & chk.mask) !== (chk.expected & chk.mask)) begin
+      fail($sformatf(
+           "%s: register %03h reads %08h, expected %08h (mask %08h)",
+           chk.what,
+           req.adr,
+           rsp.data,
+           chk.expected,
+           chk.mask
+           ));
+    end
+  endfunction
+
   task automatic bus_transfer(input wb_req_t reqs[$], output wb_rsp_t rsps[$]);
     int unsigned count = reqs.size();
-    foreach (reqs[i]) bus_req_q.push_back(reqs[i]);
+    bus_check_t  none;
+    none.check = 1'b0;
+    /*verilator unroll_disable*/
+    foreach (reqs[i]) begin
+      bus_req_q.push_back(reqs[i]);
+      bus_chk_q.push_back(none);
+    end
     while (bus_rsp_q.size() < count) @(posedge clk);
     rsps.delete();
     repeat (count) rsps.push_back(bus_rsp_q.pop_front());
+  endtask
+
+  // One access, checked by the proxy; data is the read data.
+  task automatic bus_single(input wb_req_t req, input bus_check_t chk, output bit [31:0] data);
+    wb_rsp_t rsp;
+    bus_req_q.push_back(req);
+    bus_chk_q.push_back(chk);
+    while (bus_rsp_q.size() < 1) @(posedge clk);
+    rsp  = bus_rsp_q.pop_front();
+    data = rsp.data;
   endtask
 
   // Encoder: one frame (or a held level) at a time.
@@ -260,6 +333,7 @@ module tb_link_single
     u_enc.bit_cycles = enc_bit_cycles;
     u_enc.open_drain = enc_open_drain;
     u_enc.stretch.delete();
+    /*verilator unroll_disable*/
     foreach (enc_stretch[i]) u_enc.stretch[i] = enc_stretch[i];
     if (enc_hold_request) u_enc.hold(enc_hold_level, enc_hold_ns);
     else u_enc.play(enc_slots, enc_cut);
@@ -400,49 +474,34 @@ module tb_link_single
 
   task automatic reg_write(input bit [11:0] adr, input bit [31:0] data, input bit expect_err = 1'b0,
                            input bit [3:0] sel = 4'hF);
-    wb_req_t reqs[$];
-    wb_rsp_t rsps[$];
-    wb_rsp_t rsp;
-    reqs.push_back('{we: 1'b1, adr: adr, data: data, sel: sel});
-    bus_transfer(reqs, rsps);
-    rsp = rsps[0];
-    if (rsp.err !== expect_err) begin
-      fail($sformatf(
-           "write %03h <= %08h sel %h: %s, expected %s",
-           adr,
-           data,
-           sel,
-           rsp.err ? "ERR" : "ACK",
-           expect_err ? "ERR" : "ACK"
-           ));
-    end
+    bus_check_t chk;
+    bit [31:0] unused;
+    chk.check = 1'b1;
+    chk.expect_err = expect_err;
+    chk.compare = 1'b0;
+    bus_single('{we: 1'b1, adr: adr, data: data, sel: sel}, chk, unused);
   endtask
 
   task automatic reg_read(input bit [11:0] adr, output bit [31:0] data,
                           input bit expect_err = 1'b0);
-    wb_req_t reqs[$];
-    wb_rsp_t rsps[$];
-    wb_rsp_t rsp;
-    reqs.push_back('{we: 1'b0, adr: adr, data: 32'h0, sel: 4'hF});
-    bus_transfer(reqs, rsps);
-    rsp  = rsps[0];
-    data = rsp.data;
-    if (rsp.err !== expect_err) begin
-      fail($sformatf(
-           "read %03h: %s, expected %s", adr, rsp.err ? "ERR" : "ACK", expect_err ? "ERR" : "ACK"));
-    end
+    bus_check_t chk;
+    chk.check = 1'b1;
+    chk.expect_err = expect_err;
+    chk.compare = 1'b0;
+    bus_single('{we: 1'b0, adr: adr, data: 32'h0, sel: 4'hF}, chk, data);
   endtask
 
   task automatic expect_reg(input bit [11:0] adr, input bit [31:0] expected, input string what,
                             input bit [31:0] mask = 32'hFFFF_FFFF);
+    bus_check_t chk;
     bit [31:0] data;
-    reg_read(adr, data);
-    if ((data & mask) !== (expected & mask)) begin
-      fail(
-          $sformatf(
-          "%s: register %03h reads %08h, expected %08h (mask %08h)", what, adr, data, expected, mask
-          ));
-    end
+    chk.check = 1'b1;
+    chk.expect_err = 1'b0;
+    chk.compare = 1'b1;
+    chk.expected = expected;
+    chk.mask = mask;
+    chk.what = what;
+    bus_single('{we: 1'b0, adr: adr, data: 32'h0, sel: 4'hF}, chk, data);
   endtask
 
   // Counter snapshot: ERR_COUNT[1..10] at index 1..10, then TX_FRAMES,
@@ -478,10 +537,12 @@ module tb_link_single
   task automatic read_counts(output counts_t counts);
     bit [31:0] data;
     counts[0] = 0;
+    /*verilator unroll_disable*/
     for (int code = 1; code <= 10; code++) begin
       reg_read(err_addr(code), data);
       counts[code] = data;
     end
+    /*verilator unroll_disable*/
     for (int i = 0; i < 5; i++) begin
       reg_read(REG_TX_FRAMES + 12'(4 * i), data);
       counts[11+i] = data;
@@ -499,6 +560,7 @@ module tb_link_single
   task automatic expect_counts(input int unsigned delta[int], input string what);
     counts_t now;
     read_counts(now);
+    /*verilator unroll_disable*/
     for (int i = 1; i < 16; i++) begin
       int unsigned expected = counts_before[i] + (delta.exists(i) ? delta[i] : 0);
       if (now[i] != expected) begin
@@ -613,52 +675,13 @@ module tb_link_single
   // length, delimiter, code, exact timing, CRC, duration, release.
   function automatic void check_dut_frame(input wire_frame_t frame, input bytes_t expected,
                                           input string what);
-    realtime expected_ns;
-    if (frame.source != 0) fail($sformatf("%s: frame from source %0d", what, frame.source));
-    if (frame.preamble_bits != preamble) begin
-      fail($sformatf(
-           "%s: preamble of %0d bits, PREAMBLE is %0d", what, frame.preamble_bits, preamble));
-    end
-    if (!frame.delimiter_ok || !frame.code_ok || !frame.timing_ok || !frame.crc_ok || !frame.complete) begin
-      fail($sformatf("%s: bad frame %s", what, frame_to_string(frame)));
-    end
-    if (frame.bytes != expected) begin
-      fail($sformatf(
-           "%s: frame bytes %s, expected %s",
-           what,
-           bytes_to_string(
-               frame.bytes
-           ),
-           bytes_to_string(
-               expected
-           )
-           ));
-    end
-    expected_ns = real'(frame_bits(preamble, expected.size() - 4)) * dut_bit_ns();
-    if (frame.end_ns - frame.start_ns > expected_ns + 0.01 || frame.end_ns - frame.start_ns < expected_ns - 0.01) begin
-      fail($sformatf(
-           "%s: frame lasts %0.2f ns, expected %0.2f",
-           what,
-           frame.end_ns - frame.start_ns,
-           expected_ns
-           ));
-    end
-    if (!od_mode) begin
-      // Push-pull: the output enable covers exactly the frame.
-      if (oe_fall_q.size() == 0 || oe_rise_q.size() == 0) begin
-        fail($sformatf("%s: no output-enable edges", what));
-      end else begin
-        realtime rise = oe_rise_q[oe_rise_q.size()-1];
-        realtime fall = oe_fall_q[oe_fall_q.size()-1];
-        if (rise > frame.start_ns + 0.01 || rise < frame.start_ns - 0.01) begin
-          fail($sformatf("%s: oe rose at %0.2f, frame starts at %0.2f", what, rise, frame.start_ns
-               ));
-        end
-        if (fall > frame.end_ns + 0.01 || fall < frame.end_ns - 0.01) begin
-          fail($sformatf("%s: oe fell at %0.2f, frame ends at %0.2f", what, fall, frame.end_ns));
-        end
-      end
-    end
+    string problems[$];
+    bit have_oe = oe_rise_q.size() != 0 && oe_fall_q.size() != 0;
+    link_util::check_frame(frame, expected, preamble, dut_bit_ns(), !od_mode, have_oe,
+                           have_oe ? oe_rise_q[oe_rise_q.size()-1] : 0.0,
+                           have_oe ? oe_fall_q[oe_fall_q.size()-1] : 0.0, problems);
+    /*verilator unroll_disable*/
+    foreach (problems[i]) fail({what, ": ", problems[i]});
   endfunction
 
   // The DUT's answer to the peer's last frame: the expected frame, starting
@@ -809,6 +832,7 @@ module tb_link_single
   // Tests
   // ---------------------------------------------------------------------------
 
+`ifdef TB_LINK_REGS
   // Reset values, read/write fields and every Wishbone ERR case of section 10.3.
   task automatic test_regs();
     bit [31:0] data;
@@ -831,16 +855,20 @@ module tb_link_single
     expect_reg(REG_STATUS, 32'h8, "STATUS reset", 32'hFFFF_FFBF);
     expect_reg(REG_ISR, 0, "ISR reset");
     expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE reset");
+    /*verilator unroll_disable*/
     foreach (setting_addr[i]) expect_reg(setting_addr[i], setting_reset[i], "setting reset");
     expect_reg(REG_TX_STATUS, 0, "TX_STATUS reset");
     expect_reg(REG_RX_STATUS, 0, "RX_STATUS reset");
+    /*verilator unroll_disable*/
     for (int code = 1; code <= 10; code++) expect_reg(err_addr(code), 0, "ERR_COUNT reset");
+    /*verilator unroll_disable*/
     for (int i = 0; i < 6; i++) expect_reg(REG_TX_FRAMES + 12'(4 * i), 0, "traffic counter reset");
     expect_reg(REG_TX_DATA, 0, "TX_DATA reads 0");
     expect_reg(REG_TX_CTRL, 0, "TX_CTRL reads 0");
     if (irq !== 1'b0) fail("irq after reset");
 
     // Settings: field widths, legal minimums.
+    /*verilator unroll_disable*/
     foreach (setting_addr[i]) begin
       bit [31:0] value = 32'hFFFF_FFFF;
       reg_write(setting_addr[i], value);
@@ -871,16 +899,22 @@ module tb_link_single
     expect_reg(REG_RETRY_LIMIT, 0, "RETRY_LIMIT");
 
     // Sub-word writes, unmapped addresses, read-only registers.
+    /*verilator unroll_disable*/
     for (int sel = 0; sel < 15; sel++) reg_write(REG_IRQ_ENABLE, 32'hFFF, 1'b1, 4'(sel));
     expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE after sub-word writes");
+    /*verilator unroll_disable*/
     for (int adr = 12'h030; adr <= 12'h03C; adr += 4) begin
       reg_read(12'(adr), data, 1'b1);
       reg_write(12'(adr), 0, 1'b1);
     end
     reg_read(12'h04C, data, 1'b1);
+    /*verilator unroll_disable*/
     for (int adr = 12'h058; adr <= 12'h080; adr += 4) reg_read(12'(adr), data, 1'b1);
+    /*verilator unroll_disable*/
     for (int adr = 12'h0AC; adr <= 12'h0BC; adr += 4) reg_read(12'(adr), data, 1'b1);
+    /*verilator unroll_disable*/
     for (int adr = 12'h0D8; adr <= 12'h0FC; adr += 4) reg_read(12'(adr), data, 1'b1);
+    /*verilator unroll_disable*/
     for (int i = 0; i < 40; i++) begin
       bit [11:0] adr = 12'h100 + 12'(rand_below(12'hF00 / 4) * 4);
       reg_read(adr, data, 1'b1);
@@ -897,9 +931,12 @@ module tb_link_single
           REG_RX_STATUS,
           REG_RX_BAUD
       };
+      /*verilator unroll_disable*/
       foreach (read_only[i]) reg_write(read_only[i], 32'hFFFF_FFFF, 1'b1);
     end
+    /*verilator unroll_disable*/
     for (int code = 1; code <= 10; code++) reg_write(err_addr(code), 1, 1'b1);
+    /*verilator unroll_disable*/
     for (int i = 0; i < 5; i++) reg_write(REG_TX_FRAMES + 12'(4 * i), 1, 1'b1);
     expect_reg(REG_ID, ID_VALUE, "ID after a write");
 
@@ -907,6 +944,7 @@ module tb_link_single
     reg_write(REG_CTRL, CTRL_EN);
     expect_reg(REG_CTRL, CTRL_EN, "CTRL EN");
     expect_reg(REG_STATUS, 32'h9, "STATUS with EN", 32'h0000_001F);
+    /*verilator unroll_disable*/
     foreach (setting_addr[i]) begin
       reg_read(setting_addr[i], data);
       reg_write(setting_addr[i], data, 1'b1);
@@ -921,6 +959,7 @@ module tb_link_single
     reg_read(REG_RX_DATA, data, 1'b1);  // empty
     reg_write(REG_TX_CTRL, 32'h3, 1'b1);  // SEND and CLEAR
     reg_write(REG_TX_CTRL, 32'h0);  // neither: ACKed
+    /*verilator unroll_disable*/
     for (int i = 0; i < MAX_PAYLOAD; i++) reg_write(REG_TX_DATA, i);
     expect_reg(REG_TX_STATUS, MAX_PAYLOAD, "TX_STATUS.COUNT full", 32'hFF);
     reg_write(REG_TX_DATA, 8'hAA, 1'b1);  // full
@@ -956,10 +995,12 @@ module tb_link_single
     begin
       wb_req_t reqs[$];
       wb_rsp_t rsps[$];
+      /*verilator unroll_disable*/
       for (int i = 0; i < 16; i++) reqs.push_back('{we: 1'b0, adr: REG_ID, data: 0, sel: 4'hF});
       reqs.push_back('{we: 1'b1, adr: 12'h030, data: 0, sel: 4'hF});
       reqs.push_back('{we: 1'b0, adr: REG_PREAMBLE, data: 0, sel: 4'hF});
       bus_transfer(reqs, rsps);
+      /*verilator unroll_disable*/
       for (int i = 0; i < 16; i++) begin
         if (rsps[i].err || rsps[i].data != ID_VALUE) fail("back-to-back ID read");
         if (i > 0 && rsps[i].accept_cycle != rsps[i-1].accept_cycle + 1)
@@ -969,7 +1010,13 @@ module tb_link_single
       if (rsps[17].err || rsps[17].data != 8) fail("PREAMBLE read after an ERR in a burst");
     end
   endtask
+`else
+  task automatic test_regs();
+    fail("test regs is not built in this variant (its build file defines TB_LINK_REGS)");
+  endtask
+`endif
 
+`ifdef TB_LINK_RX_LENGTHS
   // The DUT receives DATA frames of every length 0 .. MAX_PAYLOAD + 1.
   task automatic test_rx_lengths();
     bit seq = 1'b0;
@@ -978,6 +1025,7 @@ module tb_link_single
     int unsigned step = MAX_PAYLOAD > 80 ? 7 : 1;
     configure();
     snapshot();
+    /*verilator unroll_disable*/
     for (
         int length = 0;
         length <= MAX_PAYLOAD;
@@ -1020,7 +1068,14 @@ module tb_link_single
     end
     expect_baud(2.0 * real'(peer_bit_cycles), "RX_BAUD after the lengths");
   endtask
+`else
+  task automatic test_rx_lengths();
+    fail(
+        "test rx_lengths is not built in this variant (its build file defines TB_LINK_RX_LENGTHS)");
+  endtask
+`endif
 
+`ifdef TB_LINK_TX_LENGTHS
   // The DUT sends client messages of every length 1 .. MAX_PAYLOAD, then one
   // over MAX_PAYLOAD (LENGTH, nothing sent); messages back to back.
   task automatic test_tx_lengths();
@@ -1032,6 +1087,7 @@ module tb_link_single
     realtime previous_ack_end = 0.0;
     configure();
     snapshot();
+    /*verilator unroll_disable*/
     for (
         int length = 1;
         length <= MAX_PAYLOAD;
@@ -1072,7 +1128,14 @@ module tb_link_single
       expect_status(0, "message after a LENGTH one");
     end
   endtask
+`else
+  task automatic test_tx_lengths();
+    fail(
+        "test tx_lengths is not built in this variant (its build file defines TB_LINK_TX_LENGTHS)");
+  endtask
+`endif
 
+`ifdef TB_LINK_BACK_TO_BACK
   // Back to back: the next message waits only for the turnaround after the
   // ACK (section 8.7); the message is offered before the ACK arrives.
   task automatic test_back_to_back();
@@ -1081,8 +1144,10 @@ module tb_link_single
     wire_frame_t frame;
     bytes_t payloads[$];
     configure();
+    /*verilator unroll_disable*/
     for (int i = 0; i < 6; i++) payloads.push_back(random_bytes(1 + rand_below(MAX_PAYLOAD)));
     client_send(payloads[0]);
+    /*verilator unroll_disable*/
     for (int i = 0; i < 6; i++) begin
       expect_data(seq, sync, payloads[i], $sformatf("back-to-back message %0d", i), frame);
       if (i > 0 && payloads[i].size() + 16 < turnaround * bit_cycles) begin
@@ -1097,7 +1162,14 @@ module tb_link_single
       sync = 1'b0;
     end
   endtask
+`else
+  task automatic test_back_to_back();
+    fail(
+        "test back_to_back is not built in this variant (its build file defines TB_LINK_BACK_TO_BACK)");
+  endtask
+`endif
 
+`ifdef TB_LINK_HOST_ROUTE
   // The host FIFO route: TX_DATA and SEND, TX_STATUS, RX_STATUS and RX_DATA.
   task automatic test_host_route();
     bit [31:0] data;
@@ -1108,8 +1180,10 @@ module tb_link_single
     route = 1'b0;
     configure();
     reg_write(REG_ISR, 32'hFFF);
+    /*verilator unroll_disable*/
     foreach (lengths[k]) begin
       bytes_t payload = random_bytes(lengths[k]);
+      /*verilator unroll_disable*/
       foreach (payload[i]) reg_write(REG_TX_DATA, {24'h0, payload[i]});
       expect_reg(REG_TX_STATUS, payload.size(), "TX_STATUS.COUNT", 32'hFF);
       reg_write(REG_TX_CTRL, 32'h1);
@@ -1130,6 +1204,7 @@ module tb_link_single
     // Host message that fails: code NO_ACK in TX_STATUS.
     reg_write(REG_TX_DATA, 8'h5A);
     reg_write(REG_TX_CTRL, 32'h1);
+    /*verilator unroll_disable*/
     for (int attempt = 0; attempt <= retry_limit; attempt++) begin
       expect_data(seq, sync, '{8'h5A}, "unanswered host message", frame);
     end
@@ -1140,6 +1215,7 @@ module tb_link_single
     // Receiving: two frames into the two buffers, read back through RX_DATA.
     seq  = 1'b0;
     sync = 1'b1;
+    /*verilator unroll_disable*/
     for (int k = 0; k < 3; k++) begin
       bytes_t payload = random_bytes(k == 1 ? MAX_PAYLOAD : k + 1);
       bytes_t second = random_bytes(2);
@@ -1155,6 +1231,7 @@ module tb_link_single
       expect_reg(REG_RX_STATUS, {14'h0, 2'd2, 8'(payload.size()), 8'(payload.size())},
                  "RX_STATUS with two frames");
       expect_reg(REG_STATUS, 32'h200, "STATUS.RX_FRAMES", 32'h300);
+      /*verilator unroll_disable*/
       foreach (payload[i]) begin
         expect_reg(REG_RX_DATA, {23'h0, i == payload.size() - 1, payload[i]}, "RX_DATA");
       end
@@ -1169,7 +1246,14 @@ module tb_link_single
     if (cli_rx_bytes != 0) fail("client RX stream active on the host route");
     expect_reg(REG_ISR, 32'h800, "RX_FRAME cause", 32'h800);
   endtask
+`else
+  task automatic test_host_route();
+    fail(
+        "test host_route is not built in this variant (its build file defines TB_LINK_HOST_ROUTE)");
+  endtask
+`endif
 
+`ifdef TB_LINK_ROUTE_IDLE
   // Client streams ignored on the host route: a client message is not taken.
   task automatic test_route_idle();
     route = 1'b0;
@@ -1179,7 +1263,14 @@ module tb_link_single
     if (cli_tx_index != 0 || cli_waiting_status) fail("client message taken on the host route");
     if (cli_tx_ready) fail("cli_tx_ready_o high on the host route");
   endtask
+`else
+  task automatic test_route_idle();
+    fail(
+        "test route_idle is not built in this variant (its build file defines TB_LINK_ROUTE_IDLE)");
+  endtask
+`endif
 
+`ifdef TB_LINK_TYPES
   // Frame types: NAK and retransmit, ACK of the other SEQ, FORMAT errors,
   // bad CRC on DATA and on ACK, ACK outside the wait.
   task automatic test_types();
@@ -1241,6 +1332,7 @@ module tb_link_single
     expect_counts(delta, "bad-CRC ACK");
     delta.delete();
     // Bad CRC on DATA: NAK with the received SEQ, nothing delivered.
+    /*verilator unroll_disable*/
     for (int seq = 0; seq < 2; seq++) begin
       frame_bytes = build_frame(header_byte(TYPE_DATA, seq, 1), random_bytes(4));
       frame_bytes[frame_bytes.size()-1] ^= 8'h80;
@@ -1270,6 +1362,7 @@ module tb_link_single
       bad.push_back(build_frame(header_byte(TYPE_ACK, 0, 1), none));
       bad.push_back(build_frame(header_byte(TYPE_ACK, 1, 0), random_bytes(1)));
       bad.push_back(build_frame(header_byte(TYPE_NAK, 0, 0), random_bytes(2)));
+      /*verilator unroll_disable*/
       foreach (bad[i]) begin
         wait_quiet(peer_turnaround);
         peer_frame(bad[i]);
@@ -1289,7 +1382,13 @@ module tb_link_single
     expect_silence(turnaround + 30, "ACK and NAK outside the wait");
     expect_counts(delta, "ACK and NAK outside the wait");
   endtask
+`else
+  task automatic test_types();
+    fail("test types is not built in this variant (its build file defines TB_LINK_TYPES)");
+  endtask
+`endif
 
+`ifdef TB_LINK_DUPLICATES
   // Sequence bits and duplicates (section 8.2): a lost ACK makes the peer
   // repeat its frame, which is answered again and not delivered twice.
   task automatic test_duplicates();
@@ -1297,6 +1396,7 @@ module tb_link_single
     bytes_t payload[6];
     configure();
     snapshot();
+    /*verilator unroll_disable*/
     foreach (payload[i]) payload[i] = random_bytes(1 + i);
     // SEQ 0 SYNC 1, then the same again (the ACK was lost): duplicate.
     wait_quiet(peer_turnaround);
@@ -1344,7 +1444,14 @@ module tb_link_single
     delta[CNT_RX_FRAMES] = 1;
     expect_counts(delta, "DATA after disable");
   endtask
+`else
+  task automatic test_duplicates();
+    fail(
+        "test duplicates is not built in this variant (its build file defines TB_LINK_DUPLICATES)");
+  endtask
+`endif
 
+`ifdef TB_LINK_LOST_ACK
   // Lost ACK at the sender: no answer, the ACK timeout repeats the frame
   // ACK_TIMEOUT bit periods after the release.
   task automatic test_lost_ack();
@@ -1379,13 +1486,20 @@ module tb_link_single
     expect_counts(delta, "lost ACK");
     expect_reg(REG_STATUS, 32'h0000_0029, "STATUS after the message (SEQ 1, SYNC 0)", 32'h7F);
   endtask
+`else
+  task automatic test_lost_ack();
+    fail("test lost_ack is not built in this variant (its build file defines TB_LINK_LOST_ACK)");
+  endtask
+`endif
 
+`ifdef TB_LINK_RETRIES
   // Retries exhausted: 1 + RETRY_LIMIT attempts, NO_ACK, SYNC set again.
   task automatic test_retries();
     wire_frame_t frame;
     int unsigned delta[int];
     int unsigned limits[2] = '{retry_limit, 0};
     bit seq = 1'b0;
+    /*verilator unroll_disable*/
     foreach (limits[k]) begin
       bytes_t payload = random_bytes(3);
       retry_limit = limits[k];
@@ -1395,6 +1509,7 @@ module tb_link_single
       reg_write(REG_ISR, 32'hFFF);
       reg_write(REG_IRQ_ENABLE, 32'h2);
       client_send(payload);
+      /*verilator unroll_disable*/
       for (int attempt = 0; attempt <= retry_limit; attempt++) begin
         expect_data(seq, 1, payload, $sformatf("attempt %0d", attempt), frame);
       end
@@ -1424,13 +1539,20 @@ module tb_link_single
       expect_status(0, "message after NO_ACK");
     end
   endtask
+`else
+  task automatic test_retries();
+    fail("test retries is not built in this variant (its build file defines TB_LINK_RETRIES)");
+  endtask
+`endif
 
+`ifdef TB_LINK_AUTOBAUD
   // Bit-rate range of the receiver's auto-baud: the peer sends at a bit
   // period within the hunt window around the DUT's BIT_CYCLES, RX_BAUD reads
   // four times the peer's half-bit in DUT cycles.
   task automatic test_autobaud();
     bit [31:0] baud;
     bit seq = 1'b0;
+    bit short_run = $test$plusargs("short");
     real ratios[$] = '{1.0, 1.1, 0.9, 1.05, 0.95};
     if (!$value$plusargs("bc=%d", bit_cycles)) bit_cycles = 16;
     peer_bit_cycles = bit_cycles;
@@ -1441,9 +1563,15 @@ module tb_link_single
       peer_turnaround = 3;
       ratios = bit_cycles >= 4000 ? '{1.0, 0.9} : '{1.0, 1.1, 0.9};
     end
+    // +short, for the longest bit periods: DATA frames of length 0 only
+    // (accepted and counted, nothing delivered), the DUT's transmitter
+    // checked by its ACKs; above 32,768 only the slower peer (x 0.9, the
+    // longest intervals and the largest sum S).
+    if (short_run) ratios = bit_cycles > 32768 ? '{0.9} : '{1.0, 1.1};
     configure();
+    /*verilator unroll_disable*/
     foreach (ratios[i]) begin
-      bytes_t payload = random_bytes(bit_cycles >= 1000 ? 1 : 8);
+      bytes_t payload = random_bytes(short_run ? 0 : bit_cycles >= 1000 ? 1 : 8);
       real expected;
       peer_ratio = ratios[i];
       set_peer_timing();
@@ -1451,8 +1579,13 @@ module tb_link_single
       peer_data(seq, i == 0, payload);
       expect_answer(TYPE_ACK, seq, $sformatf(
                     "BIT_CYCLES %0d, peer clock x %0.2f", bit_cycles, ratios[i]));
-      expect_delivery(payload, $sformatf("BIT_CYCLES %0d, peer clock x %0.2f", bit_cycles, ratios[i]
-                      ));
+      if (short_run) begin
+        expect_reg(REG_RX_FRAMES, i + 1, $sformatf(
+                   "RX_FRAMES at BIT_CYCLES %0d, peer clock x %0.2f", bit_cycles, ratios[i]));
+      end else begin
+        expect_delivery(payload, $sformatf(
+                        "BIT_CYCLES %0d, peer clock x %0.2f", bit_cycles, ratios[i]));
+      end
       reg_read(REG_RX_BAUD, baud);
       // S = four half-bits of the peer in DUT cycles, each within a cycle of
       // sampling (floor of H1 + H2 over r, twice).
@@ -1466,7 +1599,7 @@ module tb_link_single
       seq = !seq;
     end
     // The DUT's own frame at this BIT_CYCLES, answered by the peer.
-    begin
+    if (!short_run) begin
       wire_frame_t frame;
       bytes_t payload = random_bytes(2);
       peer_ratio = 1.0;
@@ -1477,7 +1610,13 @@ module tb_link_single
       expect_status(0, "DUT message");
     end
   endtask
+`else
+  task automatic test_autobaud();
+    fail("test autobaud is not built in this variant (its build file defines TB_LINK_AUTOBAUD)");
+  endtask
+`endif
 
+`ifdef TB_LINK_OFFSET
   // Sender clock offset sweep at the receiver: the peer's clock from -12 %
   // to +12 % of the DUT's; within 10 % every frame must be taken.
   task automatic test_offset();
@@ -1488,6 +1627,7 @@ module tb_link_single
     void'($value$plusargs("step=%d", step_pct));
     peer_bit_cycles = bit_cycles;
     configure();
+    /*verilator unroll_disable*/
     for (int step = -10; step <= 10; step += step_pct) begin
       bytes_t payload = random_bytes(6);
       peer_ratio = 1.0 + real'(step) / 100.0;
@@ -1500,7 +1640,13 @@ module tb_link_single
       sync = 1'b0;
     end
   endtask
+`else
+  task automatic test_offset();
+    fail("test offset is not built in this variant (its build file defines TB_LINK_OFFSET)");
+  endtask
+`endif
 
+`ifdef TB_LINK_BOUNDARIES
   // Edge intervals two cycles either side of each class boundary (sections
   // 7.2 to 7.4), with the peer on the DUT's clock: inside, the frame is
   // taken; outside, the expected error or a silent return to HUNT.
@@ -1525,6 +1671,7 @@ module tb_link_single
     // bit j moved later by d; the interval 2h + d, then 2h - d.
     // 3. The delimiter's high run (3h) and low run (3h) lengthened or
     // shortened by d.
+    /*verilator unroll_disable*/
     for (int kind = 0; kind < 8; kind++) begin
       bytes_t payload;
       bytes_t frame_bytes;
@@ -1629,7 +1776,14 @@ module tb_link_single
       delta.delete();
     end
   endtask
+`else
+  task automatic test_boundaries();
+    fail(
+        "test boundaries is not built in this variant (its build file defines TB_LINK_BOUNDARIES)");
+  endtask
+`endif
 
+`ifdef TB_LINK_GLITCH
   // Glitches of FILTER cycles (removed) and FILTER + 1 cycles (passed) in the
   // middle of a slot (section 7.1).
   task automatic test_glitch();
@@ -1641,6 +1795,7 @@ module tb_link_single
     peer_bit_cycles = 64;
     configure();
     snapshot();
+    /*verilator unroll_disable*/
     for (int k = 0; k < 8; k++) begin
       bytes_t payload = random_bytes(4);
       bit over = k % 2;
@@ -1652,6 +1807,7 @@ module tb_link_single
       set_peer_timing();
       wait_quiet(peer_turnaround);
       start = 0.0;
+      /*verilator unroll_disable*/
       for (int unsigned i = 0; i < slot; i++) start += enc_slot_ns(i);
       start += enc_slot_ns(slot) / 2.0 - width / 2.0;
       line_disturb(start, width);
@@ -1672,6 +1828,7 @@ module tb_link_single
       delta.delete();
     end
     // Glitches on the idle line, under and over FILTER: no frame, no error.
+    /*verilator unroll_disable*/
     for (int k = 0; k < 20; k++) begin
       realtime width = (k % 2) ? (real'(filter + 1) + 0.35) * period_ns() : (real'(filter) - 0.35) * period_ns();
       if (width > 0.0) line_disturb(real'(k) * 7.3 * period_ns(), width);
@@ -1679,7 +1836,13 @@ module tb_link_single
     wait_cycles(400 + 20 * bit_cycles);
     expect_counts(delta, "glitches on the idle line");
   endtask
+`else
+  task automatic test_glitch();
+    fail("test glitch is not built in this variant (its build file defines TB_LINK_GLITCH)");
+  endtask
+`endif
 
+`ifdef TB_LINK_CUT
   // Frames cut short at several points (section 7.4); the line released
   // (CUT_SHORT) or held low (VIOLATION); cuts before lock are silent.
   task automatic test_cut();
@@ -1695,6 +1858,7 @@ module tb_link_single
     // cut slot, expected code (0: silent)
     // The last slot is left out only when the last bit is 0: for a 1 the
     // release itself makes the middle edge and the frame is whole.
+    /*verilator unroll_disable*/
     for (int i = 0; i < 8; i++) begin
       int unsigned cuts[8] = '{
           5,
@@ -1735,7 +1899,13 @@ module tb_link_single
     expect_answer(TYPE_ACK, 0, "frame after the cuts");
     expect_delivery('{8'hC3}, "frame after the cuts");
   endtask
+`else
+  task automatic test_cut();
+    fail("test cut is not built in this variant (its build file defines TB_LINK_CUT)");
+  endtask
+`endif
 
+`ifdef TB_LINK_STUCK
   // Line stuck low (section 9.2) and stuck high (a collision every attempt,
   // section 6.3, with the back-off of section 6.4).
   task automatic test_stuck();
@@ -1822,6 +1992,7 @@ module tb_link_single
       fail($sformatf(
            "%0d attempts on a line stuck high, expected %0d", oe_rise_q.size(), 1 + retry_limit));
     end else begin
+      /*verilator unroll_disable*/
       for (int n = 1; n <= retry_limit; n++) begin
         int unsigned backoff;
         realtime gap;
@@ -1857,7 +2028,13 @@ module tb_link_single
     expect_counts(delta, "stuck high");
     delta.delete();
   endtask
+`else
+  task automatic test_stuck();
+    fail("test stuck is not built in this variant (its build file defines TB_LINK_STUCK)");
+  endtask
+`endif
 
+`ifdef TB_LINK_COLLISION
   // Both ends start at once (section 6.3): the peer starts its frame a
   // little under to a little over a half-bit after the DUT, so that the DUT's
   // first released half-bit is pulled low; the DUT stops at once
@@ -1872,6 +2049,7 @@ module tb_link_single
     int unsigned offsets[3] = '{bit_cycles / 2 - 3, bit_cycles / 2 + 2, bit_cycles / 2 + 8};
     configure();
     snapshot();
+    /*verilator unroll_disable*/
     foreach (offsets[k]) begin
       bytes_t mine = random_bytes(1 + rand_below(MAX_PAYLOAD));
       bytes_t theirs = random_bytes(1 + rand_below(MAX_PAYLOAD));
@@ -1924,7 +2102,13 @@ module tb_link_single
     delta[CNT_RX_FRAMES]  = 3;
     expect_counts(delta, "collisions");
   endtask
+`else
+  task automatic test_collision();
+    fail("test collision is not built in this variant (its build file defines TB_LINK_COLLISION)");
+  endtask
+`endif
 
+`ifdef TB_LINK_OVERFLOW
   // RX overflow under a stalled client (section 8.6): two frames fill the
   // buffers, a third is answered NAK; a length-0 frame is still ACKed.
   task automatic test_overflow();
@@ -1933,7 +2117,9 @@ module tb_link_single
     configure();
     snapshot();
     cli_ready_mode = READY_NEVER;
+    /*verilator unroll_disable*/
     foreach (payload[i]) payload[i] = random_bytes(3 + i);
+    /*verilator unroll_disable*/
     for (int i = 0; i < 2; i++) begin
       wait_quiet(peer_turnaround);
       peer_data(i, i == 0, payload[i]);
@@ -1968,13 +2154,20 @@ module tb_link_single
     delta[CNT_RX_FRAMES] = 1;
     expect_counts(delta, "after the overflow");
   endtask
+`else
+  task automatic test_overflow();
+    fail("test overflow is not built in this variant (its build file defines TB_LINK_OVERFLOW)");
+  endtask
+`endif
 
+`ifdef TB_LINK_RESET
   // Reset mid-frame, receiving and sending; then normal operation.
   task automatic test_reset();
     bytes_t payload;
     wire_frame_t frame;
     configure();
     // Receiving.
+    /*verilator unroll_disable*/
     for (int k = 0; k < 3; k++) begin
       payload = random_bytes(MAX_PAYLOAD < 10 ? MAX_PAYLOAD : 10);
       fork
@@ -1989,10 +2182,12 @@ module tb_link_single
       expect_no_delivery("frame cut by reset");
       expect_reg(REG_CTRL, 0, "CTRL after reset");
       expect_reg(REG_RX_STATUS, 0, "RX_STATUS after reset");
+      /*verilator unroll_disable*/
       for (int code = 1; code <= 10; code++) expect_reg(err_addr(code), 0, "counter after reset");
       configure();
     end
     // Sending: the reset cuts the DUT's own frame; the client gets no strobe.
+    /*verilator unroll_disable*/
     for (int k = 0; k < 3; k++) begin
       int unsigned done_before;
       payload = random_bytes(MAX_PAYLOAD < 12 ? MAX_PAYLOAD : 12);
@@ -2019,7 +2214,13 @@ module tb_link_single
     expect_answer(TYPE_ACK, 1, "frame after the resets");
     expect_delivery('{8'h77, 8'h88}, "frame after the resets");
   endtask
+`else
+  task automatic test_reset();
+    fail("test reset is not built in this variant (its build file defines TB_LINK_RESET)");
+  endtask
+`endif
 
+`ifdef TB_LINK_DISABLE
   // CTRL.EN written 0 mid-frame (section 12): DISABLED, line released in the
   // next cycle, SEQ 0 and SYNC 1; messages taken while disabled end DISABLED.
   task automatic test_disable();
@@ -2077,7 +2278,13 @@ module tb_link_single
     peer_reply_after(frame.end_ns, TYPE_ACK, 0);
     expect_status(0, "message after disable");
   endtask
+`else
+  task automatic test_disable();
+    fail("test disable is not built in this variant (its build file defines TB_LINK_DISABLE)");
+  endtask
+`endif
 
+`ifdef TB_LINK_IRQ
   // Interrupt causes and irq_o (section 11).
   task automatic test_irq();
     wire_frame_t frame;
@@ -2125,16 +2332,25 @@ module tb_link_single
     reg_write(REG_IRQ_ENABLE, 0);
     // Counters clear with CTRL.CLEAR; RX_BAUD stays.
     reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE | CTRL_OD | CTRL_CLEAR);
+    /*verilator unroll_disable*/
     for (int code = 1; code <= 10; code++) expect_reg(err_addr(code), 0, "counter after CLEAR");
+    /*verilator unroll_disable*/
     for (int i = 0; i < 5; i++)
       expect_reg(REG_TX_FRAMES + 12'(4 * i), 0, "traffic counter after CLEAR");
     expect_baud(2.0 * real'(peer_bit_cycles), "RX_BAUD after CLEAR");
   endtask
+`else
+  task automatic test_irq();
+    fail("test irq is not built in this variant (its build file defines TB_LINK_IRQ)");
+  endtask
+`endif
 
+`ifdef TB_LINK_BC_CHANGE
   // BIT_CYCLES changed between messages (with CTRL.EN = 0 around the
   // write): each frame has the slots of the new setting from its first slot.
   task automatic test_bc_change();
     int unsigned settings[4] = '{32, 48, 17, 32};
+    /*verilator unroll_disable*/
     foreach (settings[k]) begin
       wire_frame_t frame;
       bytes_t payload = random_bytes(3);
@@ -2152,7 +2368,13 @@ module tb_link_single
       expect_delivery(payload, $sformatf("frame at BIT_CYCLES %0d", bit_cycles));
     end
   endtask
+`else
+  task automatic test_bc_change();
+    fail("test bc_change is not built in this variant (its build file defines TB_LINK_BC_CHANGE)");
+  endtask
+`endif
 
+`ifdef TB_LINK_PUSH_PULL
   // Push-pull output mode: the frames of the other tests in push-pull.
   task automatic test_push_pull();
     wire_frame_t frame;
@@ -2168,6 +2390,11 @@ module tb_link_single
     expect_answer(TYPE_ACK, 0, "push-pull answer");
     expect_delivery(payload, "push-pull received");
   endtask
+`else
+  task automatic test_push_pull();
+    fail("test push_pull is not built in this variant (its build file defines TB_LINK_PUSH_PULL)");
+  endtask
+`endif
 
   // ---------------------------------------------------------------------------
   // Main

@@ -1,8 +1,9 @@
 --top-module tb_link_single
 --timescale 1ns/1ps
--CFLAGS -O0
--GMAX_PAYLOAD=64
+-GMAX_PAYLOAD=255
 -GROLE=0
++define+TB_LINK_RX_LENGTHS
++define+TB_LINK_TX_LENGTHS
 rtl/puf_ram_1r1w.sv
 rtl/link/puf_link_pkg.sv
 rtl/link/puf_link_host_if.sv
