@@ -2,7 +2,11 @@
 // wired-AND line model: random traffic with a scoreboard of delivered
 // messages in each direction, collisions, lost ACKs, resets, glitches and
 // bit errors; measures the clock tolerance and the 64-byte message rate. The
-// test is chosen by +test=NAME, the stimulus seed by +seed=N.
+// test is chosen by +test=NAME, the stimulus seed by +seed=N. Each build
+// variant compiles the tests its build file names (+define+TB_LINK_<TEST>),
+// since the simulator inlines every task call of a module and a build of
+// all of them is one very large function; loops carry unroll_disable for
+// the same reason.
 `timescale 1ns / 1ps
 module tb_link_pair
   import tb_top_pkg::*;
@@ -214,7 +218,6 @@ module tb_link_pair
   string test_name = "random";
   longint unsigned stim_rng = 64'd1;
   int unsigned errors = 0;
-  realtime watchdog_ns = 20.0e6;
   link_scoreboard board[N_ENDS];  // board[i]: messages sent by end i
 
   function automatic void fail(string msg);
@@ -223,12 +226,17 @@ module tb_link_pair
     if (errors >= 20) $fatal(1, "too many errors");
   endfunction
 
-  initial begin
-    realtime limit_ns;
-    if ($value$plusargs("watchdog_ns=%f", limit_ns)) watchdog_ns = limit_ns;
-    #(watchdog_ns);
-    $display("TEST FAILED %s: watchdog after %0.1f ns", test_name, watchdog_ns);
-    $fatal(1, "watchdog");
+  // Cycle watchdog on end A's clock: a run that has not ended after this
+  // many cycles fails. The default (2.5 ms at 400 MHz) is above the
+  // longest run of runs.txt and ends a hung run in a few minutes of
+  // simulation, under the runner's wall-clock limit; +watchdog=N sets it.
+  longint watchdog_cycles = 1_000_000;
+  always @(posedge clk_a) begin
+    if (cycle_a > watchdog_cycles) begin
+      $display("TEST FAILED %s: watchdog after %0d cycles of end A (%0.1f ns)", test_name, cycle_a,
+               $realtime);
+      $fatal(1, "watchdog");
+    end
   end
 
   function automatic longint unsigned rand64();
@@ -242,6 +250,7 @@ module tb_link_pair
 
   function automatic bytes_t random_bytes(int unsigned length);
     bytes_t data;
+    /*verilator unroll_disable*/
     for (int unsigned i = 0; i < length; i++) data.push_back(8'(rand64() >> 24));
     return data;
   endfunction
@@ -302,6 +311,7 @@ module tb_link_pair
   endfunction
 
   function automatic void set_decoder();
+    /*verilator unroll_disable*/
     for (int i = 0; i < N_ENDS; i++) begin
       u_dec.period_ns[i]  = period_ns(i);
       u_dec.bit_cycles[i] = bit_cycles;
@@ -353,10 +363,12 @@ module tb_link_pair
   task automatic read_counts(input int end_index, output counts_t counts);
     bit [31:0] data;
     counts[0] = 0;
+    /*verilator unroll_disable*/
     for (int code = 1; code <= 10; code++) begin
       reg_read(end_index, err_addr(code), data);
       counts[code] = data;
     end
+    /*verilator unroll_disable*/
     for (int i = 0; i < 5; i++) begin
       reg_read(end_index, REG_TX_FRAMES + 12'(4 * i), data);
       counts[11+i] = data;
@@ -414,7 +426,9 @@ module tb_link_pair
   endtask
 
   function automatic void close_boards();
+    /*verilator unroll_disable*/
     for (int i = 0; i < N_ENDS; i++) board[i].finish(1'b1);
+    /*verilator unroll_disable*/
     for (int i = 0; i < N_ENDS; i++) begin
       if (board[i].errors != 0)
         fail($sformatf("scoreboard of end %0d: %0d errors", i, board[i].errors));
@@ -425,6 +439,7 @@ module tb_link_pair
   // Tests
   // ---------------------------------------------------------------------------
 
+`ifdef TB_LINK_RANDOM
   // Random traffic both ways on fixed seeds: random lengths, gaps and
   // back-pressure; optional glitches under FILTER (+noise) and half-bit
   // errors (+errors=<mean ns between>). Every message is delivered once,
@@ -453,11 +468,13 @@ module tb_link_pair
       u_line.noise_on = 1'b1;
     end
     fork
+      /*verilator unroll_disable*/
       for (int i = 0; i < messages; i++) begin
         send(0, make_message(0, 1 + rand_below(MAX_PAYLOAD)));
         #(real'(rand_below(300)) * period_ns(0) * real'(bit_cycles) / 16.0);
         while (!end_idle(0) && rand_below(4) != 0) #(100.0);
       end
+      /*verilator unroll_disable*/
       for (int i = 0; i < messages; i++) begin
         send(1, make_message(1, 1 + rand_below(MAX_PAYLOAD)));
         #(real'(rand_below(300)) * period_ns(1) * real'(bit_cycles) / 16.0);
@@ -479,10 +496,12 @@ module tb_link_pair
     drain(real'(messages) * 4000.0 * period_ns(0) * real'(bit_cycles));
     u_line.noise_on = 1'b0;
     close_boards();
+    /*verilator unroll_disable*/
     for (int i = 0; i < N_ENDS; i++) begin
       read_counts(i, counts[i]);
       $display("end %0d counters: %s", i, counts_to_string(counts[i]));
     end
+    /*verilator unroll_disable*/
     for (int i = 0; i < N_ENDS; i++) begin
       int far = 1 - i;
       if (counts[i][13] != board[i].ok_count) begin
@@ -501,6 +520,7 @@ module tb_link_pair
       if (error_gap_ns == 0.0 && !$test$plusargs("noise_errors")) begin
         // No injected error: no code violation, CRC, cut, format or length
         // error and no failed message.
+        /*verilator unroll_disable*/
         for (int code = 4; code <= 10; code++) begin
           if (code != CODE_RX_OVERFLOW && code != CODE_DISABLED && counts[i][code] != 0) begin
             fail($sformatf(
@@ -516,73 +536,113 @@ module tb_link_pair
       end
     end
   endtask
+`else
+  task automatic test_random();
+    fail("test random is not built in this variant (its build file defines TB_LINK_RANDOM)");
+  endtask
+`endif
 
-  // Clock difference sweep (MEASURE): B's clock from A's times 1 - d to
-  // 1 + d, d in 1 % steps; at each point a message each way must be
-  // acknowledged with no receive error. The largest d decoded without error
-  // on both sides (every smaller d too) is measured against the 10 %
-  // target. At BIT_CYCLES 16 (clk/16) and 400 (1 Mbit/s at 400 MHz).
+`ifdef TB_LINK_SWEEP
+  // Clock difference sweep (MEASURE): B's clock at A's times 1 + d and
+  // 1 - d; at each point a message each way must be acknowledged with no
+  // receive error on either side. Each sign goes up from d = 0 in steps of
+  // +coarse=N % (1 by default) until its first failing point or the upper
+  // bound +max_pct (30 %: beyond 25 % the hunt window of section 7.2 cannot
+  // take the peer's half-bits); after a coarse step fails, the points between
+  // the last good one and it are tried in 1 % steps. The figure is the
+  // largest d whose point and every point tried below it decoded without
+  // error, on both signs, against the 10 % target. At BIT_CYCLES 16 (clk/16)
+  // and 400 (1 Mbit/s at 400 MHz).
   task automatic test_sweep();
-    int unsigned max_pct = 20;
+    int unsigned max_pct = 30;
+    int unsigned coarse_pct = 1;
     int unsigned tolerance_pct[2] = '{0, 0};  // [0]: B faster, [1]: B slower
-    bit stopped[2] = '{1'b0, 1'b0};
+    int unsigned failed_pct[2] = '{0, 0};  // first failing point; 0: none up to max_pct
+    string tried[2] = '{"", ""};
     string label;
     if (!$value$plusargs("bc=%d", bit_cycles)) bit_cycles = 16;
     void'($value$plusargs("max_pct=%d", max_pct));
+    void'($value$plusargs("coarse=%d", coarse_pct));
+    if (coarse_pct == 0) coarse_pct = 1;
     configure(0);
     configure(1);
-    // Points of the sweep: 0, 4 and 8 % (0 and 9 % at the long bit periods,
-    // to keep the run short), then every 1 %; each sign stops at its first
-    // failing point.
-    for (int pct = 0; pct <= max_pct; pct += (pct < 8 ? (bit_cycles > 100 ? 9 : 4) : 1)) begin
-      for (int sign = 0; sign < 2; sign++) begin
+    /*verilator unroll_disable*/
+    for (int sign = 0; sign < 2; sign++) begin
+      int unsigned pct = sign == 0 ? 0 : coarse_pct;  // d = 0 once, with the + sign
+      int unsigned last_ok = 0;
+      bit fine = coarse_pct == 1;
+      while (pct <= max_pct) begin
         real difference = (sign == 0 ? 1.0 : -1.0) * real'(pct) / 100.0;
         counts_t counts_start[N_ENDS];
         counts_t counts_end[N_ENDS];
         bit ok = 1'b1;
         int unsigned ok_before[N_ENDS];
-        if (stopped[sign] || (pct == 0 && sign == 1)) continue;
         set_clock_difference(difference);
+        /*verilator unroll_disable*/
         for (int i = 0; i < N_ENDS; i++) begin
           read_counts(i, counts_start[i]);
           ok_before[i] = board[i].ok_count;
         end
+        /*verilator unroll_disable*/
         for (int i = 0; i < N_ENDS; i++) begin
           send(i, make_message(i, bit_cycles > 100 ? 1 : 8));
           while (!end_idle(i)) #(100.0);
           #(real'(turnaround + 4) * period_ns(0) * real'(bit_cycles));
         end
+        /*verilator unroll_disable*/
         for (int i = 0; i < N_ENDS; i++) begin
           read_counts(i, counts_end[i]);
           if (board[i].ok_count != ok_before[i] + 1) ok = 1'b0;
+          /*verilator unroll_disable*/
           for (int code = 1; code <= 10; code++)
           if (counts_end[i][code] != counts_start[i][code]) ok = 1'b0;
         end
         $display("clock difference %s%0d %%: %s (A %s; B %s)", sign == 0 ? "+" : "-", pct,
                  ok ? "ok" : "errors", counts_to_string(counts_end[0]), counts_to_string(
                  counts_end[1]));
-        if (ok) tolerance_pct[sign] = pct;
-        else stopped[sign] = 1'b1;
+        tried[sign] = {tried[sign], tried[sign] == "" ? "" : " ", $sformatf("%0d", pct)};
         if (pct == 0 && !ok) begin
-          stopped = '{1'b1, 1'b1};
+          failed_pct = '{0, 0};
+          fail("errors with both clocks alike");
+          break;
+        end
+        if (ok) begin
+          last_ok = pct;
+          pct += fine ? 1 : coarse_pct;
+          if (failed_pct[sign] != 0 && pct >= failed_pct[sign]) break;
+          if (!fine && pct > max_pct && last_ok < max_pct) pct = max_pct;
+        end else begin
+          failed_pct[sign] = pct;
+          if (fine || pct == last_ok + 1) break;
+          fine = 1'b1;
+          pct  = last_ok + 1;
         end
       end
+      tolerance_pct[sign] = last_ok;
     end
     set_clock_difference(0.0);
     close_boards();
     label = bit_cycles == 16 ? "clk/16" : $sformatf("BIT_CYCLES %0d", bit_cycles);
     begin
       int unsigned measured = tolerance_pct[0] < tolerance_pct[1] ? tolerance_pct[0] : tolerance_pct[1];
+      $display("points tried: + %s; - %s", tried[0], tried[1]);
       $display(
-          "MEASURE link clock difference decoded without error at %s: +%0d %% / -%0d %% (both signs: %0d %%%s), target 10 %%",
-          label, tolerance_pct[0], tolerance_pct[1], measured,
-          (stopped[0] && stopped[1]) ? "" : $sformatf
-          ("; the sweep ends at %0d %%, so at least this", max_pct));
+          "MEASURE link clock difference decoded without error at %s: +%0d %% / -%0d %% (both signs: %0d %%; first failing point %s / %s), target 10 %%",
+          label, tolerance_pct[0], tolerance_pct[1], measured, failed_pct[0] == 0 ? $sformatf
+          ("none up to %0d %%", max_pct) : $sformatf("+%0d %%", failed_pct[0]),
+          failed_pct[1] == 0 ? $sformatf("none up to %0d %%", max_pct) : $sformatf("-%0d %%",
+                                                                                   failed_pct[1]));
       if (measured < 10)
         fail($sformatf("clock tolerance %0d %% under the 10 %% target at %s", measured, label));
     end
   endtask
+`else
+  task automatic test_sweep();
+    fail("test sweep is not built in this variant (its build file defines TB_LINK_SWEEP)");
+  endtask
+`endif
 
+`ifdef TB_LINK_RATE
   // 64-byte message rate (MEASURE): A sends back-to-back 64-byte messages
   // to B; the DATA frames must follow each ACK after TURNAROUND bit periods
   // plus the input delay (section 8.7). Frame rate from the wire.
@@ -603,10 +663,17 @@ module tb_link_pair
     configure(0);
     configure(1);
     u_dec.frames.delete();
+    /*verilator unroll_disable*/
     for (int i = 0; i < messages; i++) send(0, make_message(0, length));
     while (!end_idle(0)) #(100.0);
     #(real'(turnaround + 8) * period_ns(0) * real'(bit_cycles));
-    foreach (u_dec.frames[i]) if (u_dec.frames[i].source == 0) frames.push_back(u_dec.frames[i]);
+    /*verilator unroll_disable*/
+    // A's DATA frames with the payload (a SYNC frame of section 8.2 has none).
+    /*verilator unroll_disable*/
+    foreach (u_dec.frames[i]) begin
+      if (u_dec.frames[i].source == 0 && u_dec.frames[i].bytes.size() > 4)
+        frames.push_back(u_dec.frames[i]);
+    end
     close_boards();
     if (frames.size() != messages) begin
       fail($sformatf("%0d DATA frames for %0d messages", frames.size(), messages));
@@ -617,10 +684,9 @@ module tb_link_pair
     // Ideal message period: DATA, TURNAROUND at B, ACK, TURNAROUND at A,
     // each responder adding its input delay of 3 + FILTER and at most two
     // cycles (and one of sampling).
-    ideal_period_ns =
-        real'(frame_bits(preamble, length) + turnaround) * period_ns(0) * real'(bit_cycles) +
-        real'(turnaround * bit_cycles + frame_bits(preamble, 0) * bit_cycles + 3 + filter + 3) *
-        period_ns(1) + real'(3 + filter + 3) * period_ns(0);
+    ideal_period_ns = real'(frame_bits(preamble, length) + turnaround) * period_ns(0) * real
+        '(bit_cycles) + real'(turnaround * bit_cycles + frame_bits(preamble, 0) * bit_cycles + 3 +
+                              filter + 3) * period_ns(1) + real'(3 + filter + 3) * period_ns(0);
     measured_rate = real'(messages - 1) / ((last_start - first_start) * 1.0e-9);
     target_rate = 1.0 / (ideal_period_ns * 1.0e-9);
     $display(
@@ -630,6 +696,7 @@ module tb_link_pair
       fail($sformatf("message rate %0.0f/s under the target %0.0f/s", measured_rate, target_rate));
     end
     // Gap of every DATA frame after the ACK before it.
+    /*verilator unroll_disable*/
     foreach (u_dec.frames[i]) begin
       if (i > 0 && u_dec.frames[i].source == 0 && u_dec.frames[i-1].source == 1) begin
         realtime gap = u_dec.frames[i].start_ns - u_dec.frames[i-1].end_ns;
@@ -640,7 +707,13 @@ module tb_link_pair
       end
     end
   endtask
+`else
+  task automatic test_rate();
+    fail("test rate is not built in this variant (its build file defines TB_LINK_RATE)");
+  endtask
+`endif
 
+`ifdef TB_LINK_COLLIDE
   // Both ends take a message at the same moment, at start offsets of 0 to
   // two bit periods: collision, back-off, both messages get through.
   task automatic test_collide();
@@ -652,6 +725,7 @@ module tb_link_pair
     configure(0);
     configure(1);
     void'($value$plusargs("count=%d", count));
+    /*verilator unroll_disable*/
     for (int k = 0; k < count; k++) begin
       int unsigned offset = rand_below(2 * bit_cycles);
       int first = rand_below(2);
@@ -663,6 +737,7 @@ module tb_link_pair
     end
     drain(1.0e6);
     close_boards();
+    /*verilator unroll_disable*/
     for (int i = 0; i < N_ENDS; i++) begin
       read_counts(i, counts[i]);
       $display("end %0d counters: %s", i, counts_to_string(counts[i]));
@@ -672,18 +747,35 @@ module tb_link_pair
     if (counts[0][CODE_COLLISION] + counts[1][CODE_COLLISION] == 0)
       fail("no collision in the collide test");
   endtask
+`else
+  task automatic test_collide();
+    fail("test collide is not built in this variant (its build file defines TB_LINK_COLLIDE)");
+  endtask
+`endif
 
-  // Lost ACK: B's ACK to A is hit by a half-bit error; A repeats the frame
-  // after its ACK timeout, B answers the duplicate and delivers it once.
+`ifdef TB_LINK_LOST_ACK
+  // Lost ACK: B's ACK to A's DATA frame is hit by a half-bit error; A
+  // repeats the frame after its ACK timeout, B answers the duplicate and
+  // delivers it once. The ACK hit is the one that answers the frame with the
+  // payload (a SYNC frame of section 8.2, when A sends one, goes first).
   task automatic test_lost_ack();
     counts_t counts[N_ENDS];
     int unsigned lost = 0;
     configure(0);
     configure(1);
+    /*verilator unroll_disable*/
     for (int k = 0; k < 6; k++) begin
+      bit payload_frame = 1'b0;
       send(0, make_message(0, 1 + rand_below(MAX_PAYLOAD)));
-      // The first frame B sends after A's DATA is its ACK; disturb its middle.
-      wait (link_oe[0] === 1'b1);
+      // The first frame B sends after A's DATA frame is its ACK; disturb its
+      // middle. A frame is decoded 1.6 bit periods after its end, before the
+      // answer's TURNAROUND is over.
+      while (!payload_frame) begin
+        int unsigned seen = u_dec.frame_count;
+        wait (u_dec.frame_count != seen);
+        payload_frame = u_dec.frames[u_dec.frames.size()-1].source == 0
+            && u_dec.frames[u_dec.frames.size()-1].bytes.size() > 4;
+      end
       wait (link_oe[1] === 1'b1);
       u_line.disturb(real'(preamble + 10) * period_ns(1) * real'(bit_cycles) + period_ns(1
                      ) * real'(bit_cycles) / 4.0, period_ns(1) * real'(bit_cycles) / 2.0);
@@ -692,6 +784,7 @@ module tb_link_pair
     end
     drain(1.0e6);
     close_boards();
+    /*verilator unroll_disable*/
     for (int i = 0; i < N_ENDS; i++) begin
       read_counts(i, counts[i]);
       $display("end %0d counters: %s", i, counts_to_string(counts[i]));
@@ -702,42 +795,111 @@ module tb_link_pair
       fail($sformatf("A: TX_RETRIES %0d, %0d ACKs lost", counts[0][12], lost));
     if (board[0].ok_count != 6) fail("A: not every message acknowledged after a lost ACK");
   endtask
+`else
+  task automatic test_lost_ack();
+    fail("test lost_ack is not built in this variant (its build file defines TB_LINK_LOST_ACK)");
+  endtask
+`endif
 
-  // Reset of either end at random moments, mid-frame included, under random
-  // traffic. The message in flight at the reset end gets no status, and the
-  // messages buffered but unread at a reset receiver are lost with the
-  // buffers (section 12); the scoreboard exempts exactly those.
+  bit reset_traffic_on = 1'b0;  // test_reset: traffic runs while set
+
+`ifdef TB_LINK_RESET
+  // Reset of either end mid-frame under traffic both ways (messages of 1 to
+  // 16 bytes, so that several end between resets). Resets go to A and
+  // B in turn; the first four cut, in this order, a frame of A sent by A, one
+  // of B sent by B, one of B at A (the receiver) and one of A at B, at a
+  // random point of the frame; later ones fall at random moments. Traffic
+  // runs until the last reset. The message in flight at the reset end gets
+  // no status, and the messages buffered but unread at a reset receiver are
+  // lost with the buffers (section 12); the scoreboard exempts exactly those.
+  // Every wait is bounded: no frame of the wanted source within the limit
+  // makes the reset fall where it is, and the run fails unless two resets
+  // cut a frame being sent and two a frame being received. After the last
+  // reset three messages each way must be acknowledged and delivered.
   task automatic test_reset();
     int unsigned resets = 8;
+    int unsigned cut_own = 0;  // resets that cut a frame the reset end was sending
+    int unsigned cut_peer = 0;  // resets that cut a frame the reset end was receiving
     void'($value$plusargs("resets=%d", resets));
     configure(0);
     configure(1);
     u_cli_a.rx_ready_mode = READY_RANDOM;
     u_cli_b.rx_ready_mode = READY_RANDOM;
+    reset_traffic_on = 1'b1;
     fork
-      for (int i = 0; i < 12 * resets; i++) begin
+      while (reset_traffic_on) begin
         int which = rand_below(2);
-        if (end_idle(which)) send(which, make_message(which, 1 + rand_below(MAX_PAYLOAD)));
+        if (end_idle(which)) send(which, make_message(which, 1 + rand_below(16)));
         #(real'(rand_below(200)) * period_ns(0) * real'(bit_cycles) / 16.0);
       end
-      for (int r = 0; r < resets; r++) begin
-        int which = rand_below(2);
-        #(real'(500 + rand_below(3000)) * period_ns(0) * real'(bit_cycles) / 16.0);
-        // Wait for a frame on the wire half the time, to cut it.
-        if (rand_below(2) == 0) begin
-          wait (link_oe[0] === 1'b1 || link_oe[1] === 1'b1);
-          #(real'(rand_below(40 * bit_cycles)) * period_ns(0));
+      begin
+        /*verilator unroll_disable*/
+        for (int r = 0; r < resets; r++) begin
+          int which = r % 2;
+          int source = r < 2 ? which : r < 4 ? 1 - which : -1;
+          bit in_frame;
+          #(real'(2000 + rand_below(8000)) * period_ns(0) * real'(bit_cycles) / 16.0);
+          if (source >= 0) begin
+            // A frame of the wanted source on the wire, then a random point
+            // within its first 40 bit periods (every frame is 43 or more).
+            realtime limit = $realtime + 2000.0 * period_ns(0) * real'(bit_cycles);
+            while (!(u_dec.in_frame && u_dec.frame_source == source) && $realtime < limit) begin
+              #(period_ns(0));
+            end
+            #(real'(rand_below(40 * bit_cycles)) * period_ns(0));
+          end
+          // In a frame: the decoder has one open and the wire had an edge
+          // within the last bit period.
+          in_frame = u_dec.in_frame &&
+              $realtime - u_dec.last_edge_ns < period_ns(0) * real'(bit_cycles);
+          if (in_frame && u_dec.frame_source == which) cut_own++;
+          else if (in_frame && u_dec.frame_source == 1 - which) cut_peer++;
+          $display(
+              "reset %0d of end %s at %0.1f ns: %s", r, which == 0 ? "A" : "B", $realtime,
+              !in_frame ? "between frames" : u_dec.frame_source == which ? "cuts its own frame" : "cuts the frame it receives");
+          exempt_for_reset(which);
+          reset_end(which);
+          configure(which);
         end
-        exempt_for_reset(which);
-        reset_end(which);
-        configure(which);
+        reset_traffic_on = 1'b0;
       end
     join
     drain(2.0e6);
-    $display("exempt by resets: A to B %0d, B to A %0d", board[0].exempt_count(),
-             board[1].exempt_count());
+    // After the last reset the link works again: three messages each way,
+    // every one acknowledged and delivered once (not exempt).
+    begin
+      int unsigned ok_before[N_ENDS];
+      /*verilator unroll_disable*/
+      for (int i = 0; i < N_ENDS; i++) ok_before[i] = board[i].ok_count;
+      /*verilator unroll_disable*/
+      for (int k = 0; k < 3 * N_ENDS; k++)
+      send(k % 2, make_message(k % 2, 1 + rand_below(MAX_PAYLOAD)));
+      drain(1.0e6);
+      /*verilator unroll_disable*/
+      for (int i = 0; i < N_ENDS; i++) begin
+        if (board[i].ok_count != ok_before[i] + 3) begin
+          fail($sformatf(
+               "end %0d: %0d of 3 messages after the last reset acknowledged",
+               i,
+               board[i].ok_count - ok_before[i]
+               ));
+        end
+      end
+    end
+    $display(
+        "exempt by resets: A to B %0d, B to A %0d; resets in a frame: %0d sending, %0d receiving",
+        board[0].exempt_count(), board[1].exempt_count(), cut_own, cut_peer);
+    if (resets >= 4 && (cut_own < 2 || cut_peer < 2)) begin
+      fail($sformatf(
+           "only %0d resets cut a frame being sent and %0d one being received", cut_own, cut_peer));
+    end
     close_boards();
   endtask
+`else
+  task automatic test_reset();
+    fail("test reset is not built in this variant (its build file defines TB_LINK_RESET)");
+  endtask
+`endif
 
   // The messages that a reset of end_index may lose: its own in flight, and
   // those it has acknowledged but not delivered whole.
@@ -746,6 +908,7 @@ module tb_link_pair
     board[1-end_index].reset_receiver();
   endfunction
 
+`ifdef TB_LINK_RESET_SYNC
   // Directed: end A's first message after a reset carries SEQ 0 and SYNC 1.
   // If A's last message before the reset was also SEQ 0, SYNC 1 and B took
   // it, B takes the new one for a duplicate (section 8.2): it must still be
@@ -765,6 +928,12 @@ module tb_link_pair
     #(real'(turnaround + 40) * period_ns(0) * real'(bit_cycles));
     close_boards();
   endtask
+`else
+  task automatic test_reset_sync();
+    fail(
+        "test reset_sync is not built in this variant (its build file defines TB_LINK_RESET_SYNC)");
+  endtask
+`endif
 
   // ---------------------------------------------------------------------------
   // Main
@@ -774,6 +943,7 @@ module tb_link_pair
     int seed;
     int checked;
     void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
     if ($value$plusargs("seed=%d", seed)) stim_rng = longint'(seed);
     board[0] = new("A to B");
     board[1] = new("B to A");

@@ -1,7 +1,8 @@
 --top-module tb_link_pair
 --timescale 1ns/1ps
--CFLAGS -O0
 -GMAX_PAYLOAD=64
++define+TB_LINK_SWEEP
++define+TB_LINK_RATE
 rtl/puf_ram_1r1w.sv
 rtl/link/puf_link_pkg.sv
 rtl/link/puf_link_host_if.sv
