@@ -770,8 +770,8 @@ module tb_system
   longint chip_seed = 1;
   st_fault_cfg_t fault;
   int unsigned vote_mode = 4;
-  int unsigned vote_early = 1;
-  int unsigned vote_count = 175;
+  int unsigned vote_early = 0;
+  int unsigned vote_count = 203;
   bit [31:0] prog[$];
   bit [127:0] chal;
   bit [127:0] poly;
@@ -1484,12 +1484,11 @@ module tb_system
     $display("MEASURE system_auth_success %0d of %0d sessions (%0d chips, %0d noise streams each)",
              sessions_ok, sessions_run, chips, sessions);
     if (sessions_ok != 0) begin
-      $display({"MEASURE system_time_us at 1 Mbit/s, mean: self-test %0.1f, reconstruction %0.1f, ",
-                "M1 to both session keys %0.1f = authentication %0.1f + link %0.1f"},
-                 st_sum / 1000.0 / real'(chips * sessions), rc_sum / 1000.0 / real'(boots),
-                 sum_total_ns / 1000.0 / real'(sessions_ok),
-                 (sum_total_ns - sum_link_ns) / 1000.0 / real'(sessions_ok),
-                 sum_link_ns / 1000.0 / real'(sessions_ok));
+      $display(
+          "MEASURE system_time_us at 1 Mbit/s, mean: self-test %0.1f, reconstruction to K loaded %0.1f, M1 to both session keys %0.1f = link %0.1f + authentication not overlapped with it %0.1f",
+          st_sum / 1000.0 / real'(chips * sessions), rc_sum / 1000.0 / real'(boots),
+          sum_total_ns / 1000.0 / real'(sessions_ok), sum_link_ns / 1000.0 / real'(sessions_ok),
+          (sum_total_ns - sum_link_ns) / 1000.0 / real'(sessions_ok));
     end
     if (sessions_ok != sessions_run) begin
       fail($sformatf(
@@ -1934,8 +1933,8 @@ module tb_system
     if (!$value$plusargs("chips=%d", chips)) chips = 2;
     if (!$value$plusargs("sessions=%d", sessions)) sessions = 2;
     if (!$value$plusargs("vote=%d", vote_mode)) vote_mode = 4;
-    if (!$value$plusargs("early=%d", vote_early)) vote_early = 1;
-    if (!$value$plusargs("votes=%d", vote_count)) vote_count = 175;
+    if (!$value$plusargs("early=%d", vote_early)) vote_early = 0;
+    if (!$value$plusargs("votes=%d", vote_count)) vote_count = 203;
     if (!$value$plusargs("bit_cycles=%d", field_bit_cycles)) field_bit_cycles = 400;
     if (!$value$plusargs("factory_bit_cycles=%d", factory_bit_cycles)) factory_bit_cycles = 40;
     set_rate(field_bit_cycles);
