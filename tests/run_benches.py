@@ -10,7 +10,16 @@ modules of tests/cover), and every run keeps its coverage data file beside its
 log, so that make coverage merges the data of make test instead of running
 the benches again. BENCH_COVERAGE=0 builds without instrumentation (the data
 files are then missing and make coverage builds and runs what it needs).
-BENCH_JOBS sets the number of parallel builds and runs.
+BENCH_JOBS sets the number of parallel builds and runs (default: the cores
+this process may use, as nproc reads them). --save-times copies the times of
+the last full run into tests/bench_times.json.
+
+The builds share one object cache (tests/objcache.py, build/objcache): the
+Verilator run-time library and the benches' C models are compiled once per
+set of flags instead of once per build. Builds start longest first, from the
+times of the last execution (build/sim/times.json) or else of the table
+committed in tests/bench_times.json; the longest builds get more than one
+compile job each when they would otherwise end last.
 """
 import hashlib
 import heapq
@@ -28,11 +37,32 @@ BUILD = ROOT / "build" / "sim"
 # Companion blocks whose benches live in tests/tb/<block>/.
 COMPANIONS = ("health", "keygen", "selftest", "link", "auth", "system")
 RUN_TIMEOUT_S = 600
+# C++ optimisation: the generated model and the benches' C models at -O0, the
+# Verilator run-time library (compiled once, tests/objcache.py) at -O1. The
+# builds take most of make test's time, and a bench's testbench becomes one
+# large coroutine function that the compiler takes minutes over at -O1 (the
+# controller's top bench with coverage, on a loaded machine: 192 CPU s to
+# build and 4.4 CPU s for the 28 runs of n32 at -O1, 61 + 11.7 this way).
+CXX_OPT_LIGHT = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0",
+                 "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
+# Benches whose runs take longer than their builds keep -O1 throughout.
+CXX_OPT_FULL = ["-CFLAGS", "-O1"]
+FULL_OPT_BENCHES = set()
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-initial", "unique", "--x-assign", "unique", "-O1", "-CFLAGS", "-O1",
-    "-Irtl", "-Itests/tb/common", "-Itests/model", "--build-jobs", "2",
+    "--x-initial", "unique", "--x-assign", "unique", "-O1", *CXX_OPT_LIGHT,
+    "-Irtl", "-Itests/tb/common", "-Itests/model", "--build-jobs", "1",
 ]
+# The compile jobs of one build: one, or more for the longest builds (see
+# execute); Verilator groups the generated C++ into that many files, so the
+# figure is left out of the build's stamp (the model is the same).
+BUILD_JOBS_OPT = "--build-jobs"
+# Object cache of the compiles (tests/objcache.py).
+OBJCACHE = ROOT / "tests" / "objcache.py"
+OBJCACHE_DIR = ROOT / "build" / "objcache"
+# Build and run times of a full make test (build/sim/times.json of a full run,
+# copied here): the order of the builds on a clean clone.
+TIMES_TABLE = ROOT / "tests" / "bench_times.json"
 # Coverage instrumentation: line and branch points, the terms of every
 # expression (assign statements too), FSM states and arcs, and the user cover
 # points (covergroups, cover properties) of the bound cover modules.
@@ -132,10 +162,14 @@ def cover_files(files):
     return found
 
 
-def build_cmd(name, folder, variant, coverage):
+def build_cmd(name, folder, variant, coverage, build_jobs=1):
     build_f = folder / f"build_{variant}.f"
     files = build_files(build_f)
     cmd = ["verilator", *VERILATOR_FLAGS]
+    cmd[cmd.index(BUILD_JOBS_OPT) + 1] = str(build_jobs)
+    if name in FULL_OPT_BENCHES:
+        at = cmd.index(CXX_OPT_LIGHT[0])
+        cmd[at:at + len(CXX_OPT_LIGHT)] = CXX_OPT_FULL
     inputs = [build_f, *(ROOT / f for f in files)]
     if coverage:
         cmd += [*COV_FLAGS, str(COV_CONFIG)]
@@ -151,8 +185,12 @@ def build_cmd(name, folder, variant, coverage):
 
 
 def stamp(cmd, inputs, folder):
-    """Digest of the command and of every file the build reads."""
-    digest = hashlib.sha1(" ".join(map(str, cmd)).encode())
+    """Digest of the command (without its compile job count) and of every
+    file the build reads."""
+    words = list(map(str, cmd))
+    if BUILD_JOBS_OPT in words:
+        del words[words.index(BUILD_JOBS_OPT):words.index(BUILD_JOBS_OPT) + 2]
+    digest = hashlib.sha1(" ".join(words).encode())
     paths = set(inputs) | {p for p in folder.glob("*") if p.is_file()}
     for d in INCLUDE_DIRS:
         paths |= {p for p in (ROOT / d).glob("*") if p.is_file()}
@@ -162,13 +200,58 @@ def stamp(cmd, inputs, folder):
     return digest.hexdigest()
 
 
-def build(name, folder, variant, coverage=None):
+def cores():
+    """The cores this process may run on (what nproc prints)."""
+    try:
+        return max(1, len(os.sched_getaffinity(0)))
+    except (AttributeError, OSError):
+        return os.cpu_count() or 1
+
+
+def objcache_env(scope="shared", store=True, cache_dir=None):
+    """Environment of a build whose compiles go through the object cache."""
+    return dict(os.environ, OBJCACHE=f"{sys.executable} {OBJCACHE}",
+                BENCH_OBJCACHE=str(cache_dir or OBJCACHE_DIR), BENCH_OBJCACHE_SCOPE=scope,
+                BENCH_OBJCACHE_STORE="1" if store else "0")
+
+
+def measured(cmd, cwd, log, timeout=None, env=None):
+    """Runs cmd with its output in the open file log; -> (return code or None
+    on a time-out, wall seconds, CPU seconds of the command and its
+    children)."""
+    started = time.monotonic()
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, env=env)
+    lock = threading.Lock()
+    state = {"done": False, "timed_out": False}
+
+    def kill():
+        with lock:
+            if not state["done"]:
+                state["timed_out"] = True
+                proc.kill()
+
+    timer = threading.Timer(timeout, kill) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(proc.pid, 0)
+    with lock:
+        state["done"] = True
+        proc.returncode = os.waitstatus_to_exitcode(status)
+    if timer:
+        timer.cancel()
+    cpu = usage.ru_utime + usage.ru_stime
+    rc = None if state["timed_out"] else proc.returncode
+    return rc, time.monotonic() - started, cpu
+
+
+def build(name, folder, variant, coverage=None, build_jobs=1, cpu=None):
     """Builds a variant unless a build of the same inputs is there; True when
-    build/sim/<bench>/<variant>/Vtb is the build of the current inputs."""
+    build/sim/<bench>/<variant>/Vtb is the build of the current inputs.
+    cpu (a dict): its 'build' is set to the build's CPU seconds."""
     coverage = coverage_on() if coverage is None else coverage
     out = out_dir(name, variant)
     out.mkdir(parents=True, exist_ok=True)
-    cmd, inputs = build_cmd(name, folder, variant, coverage)
+    cmd, inputs = build_cmd(name, folder, variant, coverage, build_jobs)
     want = stamp(cmd, inputs, folder)
     stamp_file = out / "build.stamp"
     if (out / "Vtb").exists() and stamp_file.exists() and stamp_file.read_text() == want:
@@ -176,7 +259,9 @@ def build(name, folder, variant, coverage=None):
     stamp_file.unlink(missing_ok=True)
     (out / "Vtb").unlink(missing_ok=True)
     with open(out / "build.log", "w") as log:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT)
+        rc, _, used = measured(cmd, ROOT, log, env=objcache_env())
+    if cpu is not None:
+        cpu["build"] = used
     ok = rc == 0 and (out / "Vtb").exists()
     if ok:
         stamp_file.write_text(want)
@@ -185,10 +270,11 @@ def build(name, folder, variant, coverage=None):
 
 
 # After a good build a folder keeps the executable, its stamp and log, and
-# what the runs write. The generated C++ and its objects (up to some
-# hundred MB per coverage build) go, so that make test's 70-odd builds fit on a
-# machine with little disk; the next change of an input rebuilds from scratch.
-GENERATED_SUFFIXES = (".cpp", ".h", ".o", ".d", ".a", ".mk")
+# what the runs write. The generated C++, its objects and its two precompiled
+# headers (about 90 MB each for the controller's top bench) go, so that make
+# test's 70-odd builds fit on a machine with little disk; the next change of an
+# input rebuilds from scratch (the object cache keeps the run-time library).
+GENERATED_SUFFIXES = (".cpp", ".h", ".o", ".d", ".a", ".mk", ".gch")
 
 
 def prune(out):
@@ -215,9 +301,10 @@ def dat_path(name, variant, run_name):
     return out_dir(name, variant) / f"{run_name}.dat"
 
 
-def run(name, variant, run_name, plusargs):
+def run(name, variant, run_name, plusargs, cpu=None):
     """Runs one run; its coverage data (of an instrumented build) goes to
-    <run>.dat and its verdict with the build's stamp to <run>.result."""
+    <run>.dat and its verdict with the build's stamp to <run>.result.
+    cpu (a dict): its 'run' is set to the run's CPU seconds."""
     out = out_dir(name, variant)
     log_path = out / f"{run_name}.log"
     dat = dat_path(name, variant, run_name)
@@ -226,13 +313,16 @@ def run(name, variant, run_name, plusargs):
     result.unlink(missing_ok=True)
     cmd = [str(out / "Vtb"), "+verilator+rand+reset+2", *plusargs,
            f"+verilator+coverage+file+{dat}"]
-    try:
-        res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True,
-                             timeout=RUN_TIMEOUT_S)
-        text, rc = res.stdout + res.stderr, res.returncode
-    except subprocess.TimeoutExpired as exc:
-        text, rc = f"{exc.stdout or ''}\nwall-clock time-out\n", -1
-    log_path.write_text(text)
+    # stdout and stderr go to the log in the order they are written.
+    with open(log_path, "w") as log:
+        rc, _, used = measured(cmd, ROOT, log, timeout=RUN_TIMEOUT_S)
+    if cpu is not None:
+        cpu["run"] = used
+    if rc is None:
+        with open(log_path, "a") as log:
+            log.write("\nwall-clock time-out\n")
+        rc = -1
+    text = log_path.read_text(errors="replace")
     ok = (rc == 0 and re.search(r"^.*TEST PASSED", text, re.M) is not None
           and re.search(r"TEST FAILED|%Error", text) is None)
     result.write_text(json.dumps({"ok": ok, "stamp": build_stamp(name, variant),
@@ -256,22 +346,44 @@ def run_result(name, variant, run_name, plusargs):
 
 
 def workers():
-    return int(os.environ.get("BENCH_JOBS", 0)) or max(1, (os.cpu_count() or 2) // 2)
+    return int(os.environ.get("BENCH_JOBS", 0)) or cores()
+
+
+def read_times():
+    """Times of the last execution over those of the committed table."""
+    times = {}
+    for path in (TIMES_TABLE, TIMES):
+        if path.exists():
+            try:
+                data = json.loads(path.read_text())
+            except ValueError:
+                continue
+            times.update(data.get("times", {}) if path == TIMES_TABLE else data)
+    return times
+
+
+def save_times():
+    """tests/bench_times.json from build/sim/times.json (--save-times)."""
+    data = json.loads(TIMES.read_text())
+    table = {k: v for k, v in sorted(data.items()) if k.startswith(("build ", "run "))}
+    TIMES_TABLE.write_text(json.dumps({
+        "note": "Written by tests/run_benches.py --save-times from build/sim/times.json "
+                "after a full make test: wall seconds of each build and run, the order of "
+                "the builds on a clean clone.",
+        "times": table}, indent=0, sort_keys=True) + "\n")
+    print(f"{len(table)} times written to {TIMES_TABLE.relative_to(ROOT)}")
 
 
 def execute(jobs, n_workers=None, coverage=None, skip=None):
     """Builds every variant of jobs and runs every job, runs of built variants
     before further builds, the longest first (times of the last execution in
-    build/sim/times.json). skip(job) True: the job is not run again (its
-    result stands). Returns {job index: (ok, log, measures)} and
-    {(bench, variant): built}."""
+    build/sim/times.json, else of tests/bench_times.json). coverage: True,
+    False, None (BENCH_COVERAGE) or a function of (bench, variant). skip(job)
+    True: the job is not run again (its result stands). Returns {job index:
+    (ok, log, measures)} and {(bench, variant): built}."""
     n_workers = n_workers or workers()
-    times = {}
-    if TIMES.exists():
-        try:
-            times = json.loads(TIMES.read_text())
-        except ValueError:
-            times = {}
+    times = read_times()
+    measured_times = {}
     pending = {}
     for index, job in enumerate(jobs):
         if skip and skip(job):
@@ -282,6 +394,9 @@ def execute(jobs, n_workers=None, coverage=None, skip=None):
     heap, lock = [], threading.Condition()
     state = {"outstanding": 0, "seq": 0}
 
+    def instrumented(key):
+        return coverage(key) if callable(coverage) else coverage
+
     def push(priority, task):
         state["seq"] += 1
         state["outstanding"] += 1
@@ -291,38 +406,49 @@ def execute(jobs, n_workers=None, coverage=None, skip=None):
         job = jobs[index]
         started = time.monotonic()
         res = (False, out_dir(job[0], job[2]) / "build.log", [])
+        cpu = {}
         if built[(job[0], job[2])]:
             try:
-                res = run(job[0], job[2], job[3], job[4])
+                res = run(job[0], job[2], job[3], job[4], cpu=cpu)
             except OSError as exc:
                 log = out_dir(job[0], job[2]) / f"{job[3]}.log"
                 log.write_text(f"run could not start: {exc}\n")
                 res = (False, log, [])
         with lock:
-            times[f"run {job[0]}/{job[3]}"] = round(time.monotonic() - started, 1)
+            if "run" in cpu:
+                measured_times[f"run {job[0]}/{job[3]}"] = round(time.monotonic() - started, 1)
+                measured_times[f"cpu run {job[0]}/{job[3]}"] = round(cpu["run"], 1)
             results[index] = res
 
-    def build_task(key):
+    def build_task(key, build_jobs):
         started = time.monotonic()
+        cpu = {}
         try:
-            ok = build(key[0], folders[key], key[1], coverage)
+            ok = build(key[0], folders[key], key[1], instrumented(key), build_jobs, cpu=cpu)
         except OSError as exc:
             # A bench file removed or renamed while the runner works.
             out_dir(*key).mkdir(parents=True, exist_ok=True)
             (out_dir(*key) / "build.log").write_text(f"build could not start: {exc}\n")
             ok = False
         with lock:
-            times[f"build {key[0]}/{key[1]}"] = round(time.monotonic() - started, 1)
+            if "build" in cpu:
+                measured_times[f"build {key[0]}/{key[1]}"] = round(time.monotonic() - started, 1)
+                measured_times[f"cpu build {key[0]}/{key[1]}"] = round(cpu["build"], 1)
             built[key] = ok
             for index in pending[key]:
                 job = jobs[index]
                 push((0, -times.get(f"run {job[0]}/{job[3]}", 0.0)), lambda i=index: run_task(i))
 
+    costs = {key: times.get(f"build {key[0]}/{key[1]}", 60.0) + sum(
+        times.get(f"run {jobs[i][0]}/{jobs[i][3]}", 1.0) for i in pending[key]) for key in pending}
+    # A build that alone takes a good part of one worker's share would end
+    # last with one compile job: it gets two.
+    share = sum(costs.values()) / max(1, n_workers)
     with lock:
-        for key in pending:
-            cost = times.get(f"build {key[0]}/{key[1]}", 60.0) + sum(
-                times.get(f"run {jobs[i][0]}/{jobs[i][3]}", 1.0) for i in pending[key])
-            push((1, -cost), lambda k=key: build_task(k))
+        for key, cost in costs.items():
+            long_build = (n_workers > 1
+                          and times.get(f"build {key[0]}/{key[1]}", 0.0) >= 0.3 * share)
+            push((1, -cost), lambda k=key, j=2 if long_build else 1: build_task(k, j))
 
     def worker():
         while True:
@@ -351,12 +477,15 @@ def execute(jobs, n_workers=None, coverage=None, skip=None):
             old = json.loads(TIMES.read_text())
         except ValueError:
             old = {}
-    old.update(times)
+    old.update(measured_times)
     TIMES.write_text(json.dumps(old, indent=0, sort_keys=True))
     return results, built
 
 
 def main():
+    if sys.argv[1:] == ["--save-times"]:
+        save_times()
+        return 0
     filters = sys.argv[1:]
     started = time.monotonic()
     known = read_known()
