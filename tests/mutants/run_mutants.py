@@ -16,6 +16,16 @@ row whose test names an eqy script is instead checked equivalent by it on the
 mutated copy (EQUIVALENT); a row whose test is 'waived' is not run and counts
 only with its reason, at most two such rows per block (WAIVED).
 
+Each build is a plain build (no coverage instrumentation) of the mutated
+copy: Verilator runs in build/mutants/<id>/, where rtl/ is the copy and tests/
+points at the repository's, so that the generated C++ differs from the build
+of the unchanged copy only where the fault reaches. The compiles go through the
+object cache (tests/objcache.py, build/mutants/objcache, filled by the builds
+of the unchanged copies, which run first): a mutant build compiles only the
+files that differ. A run stops at the first line of a check's failure (or of
+a simulator failure), and a mutant's generated C++ and objects are removed
+once its verdict is in.
+
 Prints one line per row and per block, then 'N passed, N failed'.
 
 Usage: run_mutants.py [--jobs N] [--ids M01,H02] [--blocks health,keygen] [--explore [--reuse]]
@@ -33,6 +43,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
@@ -55,21 +66,34 @@ COLUMNS = ["id", "file", "line", "old", "new", "class", "test", "waiver"]
 KILL_RE = re.compile(r"TEST FAILED|%Error|Assertion failed|watchdog", re.I)
 # Simulator failures that are no check of the bench.
 NOT_A_CHECK_RE = re.compile(r"did not converge|Segmentation|core dumped|bad_alloc", re.I)
+# A line that rules out a pass: the run is stopped there.
+STOP_RE = re.compile(r"TEST FAILED|%Error")
+
+
+def load_benches():
+    spec = importlib.util.spec_from_file_location("run_benches", ROOT / "tests" / "run_benches.py")
+    mod = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(mod)
+    return mod
+
+
+RB = load_benches()
+OBJCACHE_DIR = OUT / "objcache"
 
 
 def bench_flags():
     """The benches' Verilator flags (tests/run_benches.py), with one build job
-    per mutant so that the pool spreads over the cores, the C++ compiled at -O0
-    (a mutant's model is built once and run once, so compile time dominates),
-    and the include path pointed at the RTL copy by the caller."""
-    spec = importlib.util.spec_from_file_location("run_benches", ROOT / "tests" / "run_benches.py")
-    mod = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(mod)
-    flags = list(mod.VERILATOR_FLAGS)
-    for opt, value in (("--build-jobs", "1"), ("-CFLAGS", "-O0")):
+    per mutant so that the pool spreads over the cores and the generated C++
+    compiled at -O0 (a mutant's model is built once and run once, so compile
+    time dominates); -Irtl reads the RTL copy, as the build runs in its
+    folder."""
+    flags = list(RB.VERILATOR_FLAGS)
+    for opt, value in (("--build-jobs", "1"),):
         if opt not in flags:
             raise SystemExit(f"run_benches.py flags lack {opt}; update run_mutants.py")
         flags[flags.index(opt) + 1] = value
+    if "OPT_FAST=-O0" not in flags or "-CFLAGS" in flags:
+        raise SystemExit("run_benches.py flags do not build at -O0; update run_mutants.py")
     if "-Irtl" not in flags:
         raise SystemExit("run_benches.py flags lack -Irtl; update run_mutants.py")
     return flags
@@ -119,25 +143,14 @@ def lookup_run(block, test):
 
 
 def copy_rtl(work):
-    """rtl/ -> work/rtl, file lists inside it pointed at the copy."""
+    """rtl/ -> work/rtl, and work/tests pointing at the repository's tests/:
+    the file lists (paths from the repository's top) read the copy when the
+    build runs in work/."""
     if work.exists():
         shutil.rmtree(work)
     work.mkdir(parents=True)
     shutil.copytree(ROOT / "rtl", work / "rtl")
-    for flist in (work / "rtl").rglob("*.f"):
-        flist.write_text(retarget(flist.read_text(), work))
-
-
-def retarget(text, work):
-    out = []
-    for line in text.splitlines():
-        stripped = line.strip()
-        if stripped.startswith("rtl/"):
-            line = str(work / stripped)
-        elif re.match(r"^-f\s+rtl/", stripped):
-            line = "-f " + str(work / stripped.split(None, 1)[1])
-        out.append(line)
-    return "\n".join(out) + "\n"
+    (work / "tests").symlink_to(ROOT / "tests", target_is_directory=True)
 
 
 def apply_fault(work, row):
@@ -155,40 +168,75 @@ def apply_fault(work, row):
     return None
 
 
-def build(work, folder, variant, flags):
+def build(work, folder, variant, flags, store=False):
+    """Builds the bench variant against work/rtl, in work/. store: the
+    compiles fill the object cache (the builds of the unchanged copies)."""
     tag = "_".join(folder.relative_to(ROOT / "tests" / "tb").parts)
     mdir = work / f"obj_{tag}_{variant}"
-    flist = work / f"build_{tag}_{variant}.f"
-    flist.write_text(retarget((folder / f"build_{variant}.f").read_text(), work))
-    cmd = ["verilator", *[f"-I{work / 'rtl'}" if f == "-Irtl" else f for f in flags],
-           "--Mdir", str(mdir), "-o", "Vtb", "-f", str(flist)]
+    flist = (folder / f"build_{variant}.f").relative_to(ROOT)
+    cmd = ["verilator", *flags, "--Mdir", str(mdir), "-o", "Vtb", "-f", str(flist)]
     log = work / f"build_{tag}_{variant}.log"
+    env = RB.objcache_env(scope="all", store=store, cache_dir=OBJCACHE_DIR)
     with open(log, "w") as handle:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT)
+        rc = subprocess.call(cmd, cwd=work, stdout=handle, stderr=subprocess.STDOUT, env=env)
     ok = rc == 0 and (mdir / "Vtb").exists()
     return (mdir / "Vtb") if ok else None, log
 
 
+def prune(binary):
+    """A build's generated C++, objects and precompiled headers go once its
+    runs are done (the executable stays for --explore --reuse)."""
+    if binary is not None and binary.parent.is_dir():
+        RB.prune(binary.parent)
+
+
 def run(binary, plusargs, log):
-    """-> ('pass' | 'kill' | 'nokill', detail)."""
-    cmd = [str(binary), "+verilator+rand+reset+2", *plusargs]
+    """-> ('pass' | 'kill' | 'nokill', detail). The run's output is read as it
+    comes (line-buffered by stdbuf) and the run is stopped at the first line
+    of a check's failure or of a simulator failure."""
+    cmd = ["stdbuf", "-oL", "-eL", str(binary), "+verilator+rand+reset+2", *plusargs]
     try:
-        res = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True, timeout=RUN_TIMEOUT_S)
-        text, rc = res.stdout + res.stderr, res.returncode
-    except subprocess.TimeoutExpired as exc:
-        out = exc.stdout.decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
-        log.write_text(out + "\nwall-clock time-out\n")
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True, errors="replace")
+    except OSError as exc:
+        log.write_text(f"run could not start: {exc}\n")
+        return "nokill", f"run could not start: {exc}"
+    timed_out = threading.Event()
+
+    def time_out():
+        timed_out.set()
+        proc.kill()
+
+    timer = threading.Timer(RUN_TIMEOUT_S, time_out)
+    timer.start()
+    lines, stop = [], None
+    for line in proc.stdout:
+        lines.append(line)
+        if NOT_A_CHECK_RE.search(line):
+            stop = ("nokill", "simulator failure, not a check")
+        elif STOP_RE.search(line):
+            first = next(l for l in lines if KILL_RE.search(l))
+            stop = ("kill", first.strip()[:140])
+        if stop:
+            proc.kill()
+            break
+    proc.stdout.close()
+    rc = proc.wait()
+    timer.cancel()
+    text = "".join(lines)
+    if stop:
+        log.write_text(text + "\n(run stopped at this line)\n")
+        return stop
+    if timed_out.is_set():
+        log.write_text(text + "\nwall-clock time-out\n")
         return "nokill", f"wall-clock time-out after {RUN_TIMEOUT_S} s"
     log.write_text(text)
     passed = (rc == 0 and re.search(r"^.*TEST PASSED", text, re.M) is not None
               and re.search(r"TEST FAILED|%Error", text) is None)
     if passed:
         return "pass", "TEST PASSED"
-    if NOT_A_CHECK_RE.search(text) or rc < 0:
+    if rc < 0:
         return "nokill", f"simulator failure (rc {rc}), not a check"
-    for line in text.splitlines():
-        if KILL_RE.search(line):
-            return "kill", line.strip()[:140]
     return "nokill", f"failed (rc {rc}) without a check's message"
 
 
@@ -228,6 +276,7 @@ def mutant_task(row, flags):
     if binary is None:
         return "FAIL", f"build error (not a kill), log {blog.relative_to(ROOT)}"
     verdict, detail = run(binary, plusargs, work / "run.log")
+    prune(binary)
     if verdict == "kill":
         return "KILLED", detail
     if verdict == "pass":
@@ -241,7 +290,7 @@ def baseline_task(block, bench, variant, runs, flags):
     tag = "_".join(folder.relative_to(ROOT / "tests" / "tb").parts)
     work = OUT / f"base_{tag}_{variant}"
     copy_rtl(work)
-    binary, blog = build(work, folder, variant, flags)
+    binary, blog = build(work, folder, variant, flags, store=True)
     if binary is None:
         return {r: (False, f"baseline build error, log {blog.relative_to(ROOT)}") for r in runs}
     results = {}
@@ -249,6 +298,7 @@ def baseline_task(block, bench, variant, runs, flags):
         _, _, _, plusargs = lookup_run(block, f"{bench}/{run_name}")
         verdict, detail = run(binary, plusargs, work / f"{run_name}.log")
         results[run_name] = (verdict == "pass", detail)
+    prune(binary)
     return results
 
 
@@ -285,7 +335,7 @@ def heavy(block, bench):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=RB.cores())
     parser.add_argument("--ids", default="")
     parser.add_argument("--blocks", default="")
     parser.add_argument("--explore", action="store_true")
@@ -322,16 +372,30 @@ def main():
                 bench, _, variant, _ = lookup_run(row["block"], row["test"])
                 named.setdefault((row["block"], bench, variant), set()).add(
                     split_test(row["test"])[1])
-        # Largest benches first, so that the long builds start at once.
+        # The builds of the unchanged copies first, largest benches first; the
+        # mutants of a bench variant start when its build has filled the
+        # object cache, the others (proofs, waivers) at once.
+        def variant_of(row):
+            if row["waiver"] or row["test"] == "waived":
+                return None
+            bench, _, variant, _ = lookup_run(row["block"], row["test"])
+            return (row["block"], bench, variant)
+
+        by_variant = {}
+        for row in sorted(rows, key=lambda r: not heavy(r["block"], split_test(r["test"])[0])):
+            by_variant.setdefault(variant_of(row), []).append(row)
         base_f = {pool.submit(baseline_task, k, b, v, sorted(r), flags): (k, b, v)
                   for (k, b, v), r in sorted(named.items(), key=lambda kv: not heavy(*kv[0][:2]))}
-        mut_f = {pool.submit(mutant_task, r, flags): r
-                 for r in sorted(rows, key=lambda r: not heavy(r["block"],
-                                                                split_test(r["test"])[0]))}
+        mut_f = {pool.submit(mutant_task, r, flags): r for r in by_variant.pop(None, [])}
         base = {}
-        for future, (block, bench, variant) in base_f.items():
+        for future in cf.as_completed(list(base_f)):
+            block, bench, variant = base_f[future]
+            for row in by_variant.pop((block, bench, variant), []):
+                mut_f[pool.submit(mutant_task, row, flags)] = row
             for run_name, result in future.result().items():
                 base[(block, f"{bench}/{run_name}")] = result
+        for row in [r for rest in by_variant.values() for r in rest]:
+            mut_f[pool.submit(mutant_task, row, flags)] = row
         results = {mut_f_row["id"]: fut.result() for fut, mut_f_row in mut_f.items()}
     passed = failed = 0
     for (block, test), (ok, detail) in sorted(base.items()):
