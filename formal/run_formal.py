@@ -19,7 +19,14 @@ FORMAL = ROOT / "formal"
 WORK = ROOT / "build" / "formal"
 TOOLS = ["sby", "yosys", "yosys-smtbmc", "yices-smt2"]
 TASK_TIMEOUT_S = 240
-WORKERS = 2
+
+
+def workers():
+    """One proof per core this process may use (what nproc prints)."""
+    try:
+        return max(1, len(os.sched_getaffinity(0)))
+    except (AttributeError, OSError):
+        return os.cpu_count() or 1
 
 
 def tasks():
@@ -89,7 +96,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
     passed = failed = 0
-    with cf.ThreadPoolExecutor(WORKERS) as pool:
+    with cf.ThreadPoolExecutor(workers()) as pool:
         for name, ok, detail in pool.map(prove, jobs):
             passed += ok
             failed += not ok
