@@ -37,17 +37,27 @@ BUILD = ROOT / "build" / "sim"
 # Companion blocks whose benches live in tests/tb/<block>/.
 COMPANIONS = ("health", "keygen", "selftest", "link", "auth", "system")
 RUN_TIMEOUT_S = 600
-# C++ optimisation: the generated model and the benches' C models at -O0, the
-# Verilator run-time library (compiled once, tests/objcache.py) at -O1. The
-# builds take most of make test's time, and a bench's testbench becomes one
-# large coroutine function that the compiler takes minutes over at -O1 (the
-# controller's top bench with coverage, on a loaded machine: 192 CPU s to
-# build and 4.4 CPU s for the 28 runs of n32 at -O1, 61 + 11.7 this way).
+# C++ optimisation. Light: the generated model and the benches' C models at
+# -O0, the Verilator run-time library (compiled once, tests/objcache.py) at
+# -O1. A bench's testbench becomes one large coroutine function that the
+# compiler takes minutes over at -O1 (the controller's top bench, n32, with
+# coverage, on a loaded machine: 192 CPU s to build and 4.4 CPU s for its 28
+# runs at -O1, 61 + 11.7 light), while its runs take 2.7 times as long.
 CXX_OPT_LIGHT = ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0",
                  "-MAKEFLAGS", "OPT_GLOBAL=-O1"]
-# Benches whose runs take longer than their builds keep -O1 throughout.
 CXX_OPT_FULL = ["-CFLAGS", "-O1"]
-FULL_OPT_BENCHES = set()
+# The benches built light: those whose runs are short beside their build
+# (measured or read from run times of about a second, the longest about 30 s
+# at -O1 on a loaded machine; the controller's unit benches and the key
+# generator's directed bench also run light in make mutants). Every other
+# bench, a new one too, is built at -O1 throughout, so that no run nears
+# RUN_TIMEOUT_S.
+LIGHT_OPT_BENCHES = {
+    "top", "eval_ctrl", "host", "lfsr_mixer", "resp", "sequencer", "stage_ctrl", "stream",
+    "sync_2ff", "tlri", "keygen_top", "keygen_directed", "keygen_bch_bm", "keygen_bch_chien",
+    "keygen_bch_dec", "keygen_bch_enc", "keygen_bch_syn", "keygen_kdf", "keygen_rep",
+    "keygen_sha256", "auth_head", "link_arq",
+}
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-initial", "unique", "--x-assign", "unique", "-O1", *CXX_OPT_LIGHT,
@@ -167,7 +177,7 @@ def build_cmd(name, folder, variant, coverage, build_jobs=1):
     files = build_files(build_f)
     cmd = ["verilator", *VERILATOR_FLAGS]
     cmd[cmd.index(BUILD_JOBS_OPT) + 1] = str(build_jobs)
-    if name in FULL_OPT_BENCHES:
+    if name not in LIGHT_OPT_BENCHES:
         at = cmd.index(CXX_OPT_LIGHT[0])
         cmd[at:at + len(CXX_OPT_LIGHT)] = CXX_OPT_FULL
     inputs = [build_f, *(ROOT / f for f in files)]
