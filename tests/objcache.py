@@ -26,8 +26,8 @@ Environment:
 
 A build compiles its precompiled header twice, for the 'fast' and the 'slow'
 files, with the same arguments when both are compiled at the same
-optimisation: the second is a copy of the first (<header>.key beside each
-records its key and the files it read).
+optimisation: the second is a second name (hard link) of the first
+(<header>.key beside each records its key and the files it read).
 
 With scope 'all', a precompiled header whose files all read as in a stored
 entry is not compiled: a placeholder stands in its place, and a compile that
@@ -164,6 +164,17 @@ def copy_atomic(src, dst):
     os.replace(tmp, dst)
 
 
+def link_atomic(src, dst):
+    """dst as a second name of src (a precompiled header is never written in
+    place: its compile removes the old file first)."""
+    dst = pathlib.Path(dst)
+    tmp = dst.parent / f".objcache.{os.getpid()}.{dst.name}"
+    if tmp.exists():
+        tmp.unlink()
+    os.link(src, tmp)
+    os.replace(tmp, dst)
+
+
 def store(cache, key, deps, output, depfile, keep_object):
     """A new entry: deps.json, the dependency file and, unless it is a
     precompiled header (only its inputs are kept), the object."""
@@ -224,7 +235,7 @@ def reuse_sibling(key, output, depfile):
         record = json.loads(pathlib.Path(other + ".key").read_text())
         if record["key"] != key or not all(digest_file(p) == d for p, d in record["deps"]):
             return False
-        copy_atomic(other, output)
+        link_atomic(other, output)
         copy_atomic(record["depfile"], depfile)
     except (OSError, ValueError, KeyError):
         return False
@@ -309,6 +320,8 @@ def precompile(argv, cache, key, source, output, depfile, scope, store_on):
             write_atomic(output + ".key", json.dumps(record).encode())
             note("hit", source)
             return 0
+    if os.path.exists(output):
+        os.unlink(output)
     rc = compile_now(argv, source, "miss")
     if rc != 0:
         return rc
