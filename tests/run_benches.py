@@ -27,6 +27,7 @@ import json
 import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import threading
@@ -36,7 +37,20 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILD = ROOT / "build" / "sim"
 # Companion blocks whose benches live in tests/tb/<block>/.
 COMPANIONS = ("health", "keygen", "selftest", "link", "auth", "system")
+# A run's time-out: 600 s of CPU time (RLIMIT_CPU), so that a loaded machine
+# does not time out a run that an idle one finishes; a run that waits without
+# using the CPU is ended after three times as long on the wall clock.
 RUN_TIMEOUT_S = 600
+RUN_WALL_TIMEOUT_S = 3 * RUN_TIMEOUT_S
+
+
+def cpu_limit(seconds):
+    """preexec_fn of a run: the kernel ends it after that much CPU time."""
+    import resource
+
+    def limit():
+        resource.setrlimit(resource.RLIMIT_CPU, (seconds, seconds + 5))
+    return limit
 # C++ optimisation. Light: the generated model and the benches' C models at
 # -O0, the Verilator run-time library (compiled once, tests/objcache.py) at
 # -O1. A bench's testbench becomes one large coroutine function that the
@@ -225,12 +239,13 @@ def objcache_env(scope="shared", store=True, cache_dir=None):
                 BENCH_OBJCACHE_STORE="1" if store else "0")
 
 
-def measured(cmd, cwd, log, timeout=None, env=None):
+def measured(cmd, cwd, log, timeout=None, env=None, cpu_timeout=None):
     """Runs cmd with its output in the open file log; -> (return code or None
     on a time-out, wall seconds, CPU seconds of the command and its
-    children)."""
+    children). cpu_timeout: a CPU time limit, whose end is a time-out too."""
     started = time.monotonic()
-    proc = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, env=env)
+    proc = subprocess.Popen(cmd, cwd=cwd, stdout=log, stderr=subprocess.STDOUT, env=env,
+                            preexec_fn=cpu_limit(cpu_timeout) if cpu_timeout else None)
     lock = threading.Lock()
     state = {"done": False, "timed_out": False}
 
@@ -250,7 +265,10 @@ def measured(cmd, cwd, log, timeout=None, env=None):
     if timer:
         timer.cancel()
     cpu = usage.ru_utime + usage.ru_stime
-    rc = None if state["timed_out"] else proc.returncode
+    over_cpu = (cpu_timeout and os.WIFSIGNALED(status)
+                and os.WTERMSIG(status) in (signal.SIGXCPU, signal.SIGKILL)
+                and cpu >= cpu_timeout - 1)
+    rc = None if state["timed_out"] or over_cpu else proc.returncode
     return rc, time.monotonic() - started, cpu
 
 
@@ -325,12 +343,14 @@ def run(name, variant, run_name, plusargs, cpu=None):
            f"+verilator+coverage+file+{dat}"]
     # stdout and stderr go to the log in the order they are written.
     with open(log_path, "w") as log:
-        rc, _, used = measured(cmd, ROOT, log, timeout=RUN_TIMEOUT_S)
+        rc, _, used = measured(cmd, ROOT, log, timeout=RUN_WALL_TIMEOUT_S,
+                               cpu_timeout=RUN_TIMEOUT_S)
     if cpu is not None:
         cpu["run"] = used
     if rc is None:
         with open(log_path, "a") as log:
-            log.write("\nwall-clock time-out\n")
+            log.write(f"\ntime-out ({used:.0f} s of CPU time, limits {RUN_TIMEOUT_S} s of CPU "
+                      f"time and {RUN_WALL_TIMEOUT_S} s on the wall clock)\n")
         rc = -1
     text = log_path.read_text(errors="replace")
     ok = (rc == 0 and re.search(r"^.*TEST PASSED", text, re.M) is not None

@@ -41,6 +41,7 @@ import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -196,8 +197,11 @@ def run(binary, plusargs, log):
     of a check's failure or of a simulator failure."""
     cmd = ["stdbuf", "-oL", "-eL", str(binary), "+verilator+rand+reset+2", *plusargs]
     try:
+        # RUN_TIMEOUT_S of CPU time (a loaded machine does not time a run out),
+        # three times as long on the wall clock for a run that waits.
         proc = subprocess.Popen(cmd, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True, errors="replace")
+                                text=True, errors="replace",
+                                preexec_fn=RB.cpu_limit(RUN_TIMEOUT_S))
     except OSError as exc:
         log.write_text(f"run could not start: {exc}\n")
         return "nokill", f"run could not start: {exc}"
@@ -207,7 +211,7 @@ def run(binary, plusargs, log):
         timed_out.set()
         proc.kill()
 
-    timer = threading.Timer(RUN_TIMEOUT_S, time_out)
+    timer = threading.Timer(3 * RUN_TIMEOUT_S, time_out)
     timer.start()
     lines, stop = [], None
     for line in proc.stdout:
@@ -227,9 +231,10 @@ def run(binary, plusargs, log):
     if stop:
         log.write_text(text + "\n(run stopped at this line)\n")
         return stop
-    if timed_out.is_set():
-        log.write_text(text + "\nwall-clock time-out\n")
-        return "nokill", f"wall-clock time-out after {RUN_TIMEOUT_S} s"
+    if timed_out.is_set() or rc in (-signal.SIGXCPU, -signal.SIGKILL):
+        log.write_text(text + "\ntime-out\n")
+        return "nokill", (f"time-out after {RUN_TIMEOUT_S} s of CPU time or "
+                          f"{3 * RUN_TIMEOUT_S} s on the wall clock")
     log.write_text(text)
     passed = (rc == 0 and re.search(r"^.*TEST PASSED", text, re.M) is not None
               and re.search(r"TEST FAILED|%Error", text) is None)
