@@ -37,7 +37,7 @@ ENTRY = re.compile(r'^(\S+?):(\d+)(?::(\d+))? (line|branch|expr|fsm_state|fsm_ar
                    r'(.+?) "([^"]+)" (\S.*)$')
 # Inputs of the builds and runs besides the bench folders; a change while the
 # coverage runs would merge points of two versions of a file.
-SOURCE_DIRS = ["rtl", "rtl/checkers", "tests/tb/common", "tests/model", "tests/cover"]
+SOURCE_DIRS = ["rtl", "rtl/checkers", "rtl/sha256", "rtl/sha256/checkers", "tests/tb/common", "tests/model", "tests/cover"]
 
 
 def source_digests(folders, blocks):
