@@ -18,25 +18,25 @@ module tb_auth_lock;
   // Section 9.2: one tick is 1,024 cycles.
   localparam int unsigned TickCycles = 1024;
 
-  logic                            clk = 1'b0;
-  logic                            rst_n;
-  logic                            end_valid;
-  auth_code_e                      end_code;
-  logic                            end_prov;
-  auth_lock_cfg_t                  cfg;
-  logic                            locked;
-  logic                            start;
-  logic           [ AU_WORD_W-1:0] left;
-  logic           [AU_CONSEC_W-1:0] consec;
+  logic                              clk = 1'b0;
+  logic                              rst_n;
+  logic                              end_valid;
+  auth_code_e                        end_code;
+  logic                              end_prov;
+  auth_lock_cfg_t                    cfg;
+  logic                              locked;
+  logic                              start;
+  logic            [  AU_WORD_W-1:0] left;
+  logic            [AU_CONSEC_W-1:0] consec;
 
   // Model state (section 9.2).
-  int unsigned                     m_consec;
-  longint unsigned                 m_left;
-  int unsigned                     m_pre;
-  int unsigned                     m_starts;
-  int unsigned                     cycle = 0;
-  int unsigned                     checks = 0;
-  int unsigned                     starts_seen = 0;
+  int unsigned                       m_consec;
+  longint unsigned                   m_left;
+  int unsigned                       m_pre;
+  int unsigned                       m_starts;
+  int unsigned                       cycle = 0;
+  int unsigned                       checks = 0;
+  int unsigned                       starts_seen = 0;
 
   always #1 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -79,18 +79,25 @@ module tb_auth_lock;
       c = end_valid && counts(int'(end_code));
       s = end_valid && (end_code == AU_OK) && !end_prov;
       n = (m_consec == 255) ? 255 : m_consec + 1;
-      ticks = c ? longint'(unsigned'(auth_dpi_lock_ticks(
-          int'(n), int'(cfg.fail_limit), int'(cfg.lock_base), int'(cfg.shift_max)
-      ))) : 0;
+      ticks = c ? longint'(unsigned'(auth_dpi_lock_ticks(int'(n), int'(cfg.fail_limit), int'(
+                                                         cfg.lock_base), int'(cfg.shift_max)))) : 0;
       want_start = c && (ticks != 0);
       checks++;
       if (start !== want_start)
-        fail($sformatf("lock_start_o %b, model %b (code %0d, CONSEC %0d, n %0d, FAIL_LIMIT %0d)",
-                       start, want_start, end_code, m_consec, n, cfg.fail_limit));
+        fail($sformatf(
+             "lock_start_o %b, model %b (code %0d, CONSEC %0d, n %0d, FAIL_LIMIT %0d)",
+             start,
+             want_start,
+             end_code,
+             m_consec,
+             n,
+             cfg.fail_limit
+             ));
       if (consec !== AU_CONSEC_W'(m_consec))
         fail($sformatf("CONSEC %0d, model %0d", consec, m_consec));
       if (left !== AU_WORD_W'(m_left)) fail($sformatf("LOCK_LEFT %0d, model %0d", left, m_left));
-      if (locked !== (m_left != 0)) fail($sformatf("locked %b, LOCK_LEFT model %0d", locked, m_left));
+      if (locked !== (m_left != 0))
+        fail($sformatf("locked %b, LOCK_LEFT model %0d", locked, m_left));
       if (start === 1'b1) starts_seen++;
       if (want_start) begin
         m_left = ticks;
@@ -119,21 +126,21 @@ module tb_auth_lock;
 
   task automatic set_cfg(input int limit, input int base, input int shift);
     cfg.fail_limit = AU_CONSEC_W'(limit);
-    cfg.lock_base = AU_BASE_W'(base);
-    cfg.shift_max = AU_SHIFT_W'(shift);
-    cfg.reserved = 4'($urandom);
+    cfg.lock_base  = AU_BASE_W'(base);
+    cfg.shift_max  = AU_SHIFT_W'(shift);
+    cfg.reserved   = 4'($urandom);
   endtask
 
   // One END cycle with the given code.
   task automatic end_with(input int code, input bit prov = 1'b0);
     @(negedge clk);
     end_valid = 1'b1;
-    end_code = auth_code_e'(code);
-    end_prov = prov;
+    end_code  = auth_code_e'(code);
+    end_prov  = prov;
     @(negedge clk);
     end_valid = 1'b0;
-    end_code = auth_code_e'($urandom_range(15));
-    end_prov = 1'($urandom);
+    end_code  = auth_code_e'($urandom_range(15));
+    end_prov  = 1'($urandom);
   endtask
 
   function automatic int counting_code();
@@ -184,7 +191,8 @@ module tb_auth_lock;
       end_with(counting_code());
       @(negedge clk);
       want = (n < 3) ? 0 : 256 << ((n - 3 > 6) ? 6 : n - 3);
-      if (left !== want) fail($sformatf("failure %0d: LOCK_LEFT %0d, section 9.2 %0d", n, left, want));
+      if (left !== want)
+        fail($sformatf("failure %0d: LOCK_LEFT %0d, section 9.2 %0d", n, left, want));
       repeat ($urandom_range(0, 3000)) @(negedge clk);
     end
     // Small lengths, run out between failures so doubling without a running
@@ -270,7 +278,9 @@ module tb_auth_lock;
     for (int i = 0; i < count; i++) begin
       if ($urandom_range(9) == 0)
         set_cfg($urandom_range(1, 6), $urandom_range(1, 4), $urandom_range(0, 4));
-      case ($urandom_range(3))
+      case ($urandom_range(
+          3
+      ))
         0: end_with(AU_OK, 1'($urandom));
         1: end_with(free_code(), 1'($urandom));
         default: end_with(counting_code(), 1'($urandom));
