@@ -2,7 +2,8 @@
 // and 9.2): the bench plays the transmitter, the receiver, the buffers and
 // the line around it. Sender: acknowledged, NAK, ACK timeout, collision
 // with the back-off of section 6.4, retries exhausted, stuck line,
-// disable; responder: ACK, duplicate, overflow NAK, bad-CRC NAK, length 0,
+// disable, the SYNC frame of section 8.2; responder: ACK, duplicate, SYNC
+// frame, overflow NAK, bad-CRC NAK, length 0,
 // answers dropped; start times against the timer rules of section 8. The
 // test is chosen by +test=NAME, the seed by +seed=N.
 `timescale 1ns / 1ps
@@ -208,7 +209,10 @@ module tb_link_arq_unit
     int unsigned cycles = frame_bits(8, length) * bit_cycles_q;
     bit format_ok;
     int unsigned frame_type = header[1:0];
-    format_ok = frame_type != 0 && header[7:4] == 0 && (frame_type == TYPE_DATA || (!header[3] && length == 0));
+    // Section 5.4: TYPE 0, reserved bits, SYNC in ACK or NAK, and ACK, NAK
+    // or SYNC frame with a length other than 0 are FORMAT errors.
+    format_ok = frame_type != 0 && header[7:4] == 0 && (frame_type == TYPE_DATA || !header[3])
+        && (frame_type == TYPE_DATA && !header[3] || length == 0);
     // Edges every half-bit through the frame; active from the eighth.
     for (int unsigned i = 0; i < cycles - bit_cycles_q / 2; i++) begin
       edge_pulse = i % (bit_cycles_q / 2) == 0;
@@ -306,7 +310,9 @@ module tb_link_arq_unit
   // ---------------------------------------------------------------------------
 
   // Sender: acknowledged, NAK, timeout, collision and back-off, retries
-  // exhausted; SEQ and SYNC after each outcome.
+  // exhausted; SEQ and SYNC after each outcome. The first message after
+  // reset opens with the SYNC frame of section 8.2 (DATA, SYNC 1, length 0,
+  // SEQ 0); its ACK starts the DATA frame (SEQ 1, SYNC 0) after TURNAROUND.
   task automatic test_sender();
     longint peer_done;
     int unsigned expected[10] = '{default: 0};
@@ -314,16 +320,25 @@ module tb_link_arq_unit
     int unsigned b = bit_cycles_q;
     int unsigned h2 = b - b / 2;
     bit [15:0] lfsr = ROLE == 0 ? SEED_HEAD : SEED_ARM;
-    // 1. Acknowledged: starts within two cycles once idle >= TURNAROUND.
+    // 1. Acknowledged: the SYNC frame starts within two cycles once idle >=
+    // TURNAROUND; after its ACK the DATA frame follows TURNAROUND bit periods
+    // after the ACK's last bit (BACKOFF 0, section 8.3).
     $display("phase 1 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(),
              tx_end_cycles.size(), done_cycles.size());
     wait_cycles(t * b + 10);
     offer(5);
     wait_cycles(4);
-    check_start(0, cycle - 4, cycle, header_byte(TYPE_DATA, 0, 1), 5, "first message");
+    check_start(0, cycle - 4, cycle, header_byte(TYPE_DATA, 0, 1), 0, "SYNC frame");
     while (tx_end_cycles.size() < 1) wait_cycles(1);
     wait_cycles(t * b);
     peer_frame(header_byte(TYPE_ACK, 0, 0), 0, 1'b1, 1'b0, peer_done);
+    while (starts.size() < 2 && cycle < peer_done + (t + 4) * b) wait_cycles(1);
+    if (done_cycles.size() != 0) fail("message done at the SYNC frame's ACK");
+    check_start(1, peer_done - 1 + h2 + t * b, peer_done + h2 + t * b + 4, header_byte(
+                TYPE_DATA, 1, 0), 5, "first message after the SYNC frame");
+    while (tx_end_cycles.size() < 2) wait_cycles(1);
+    wait_cycles(t * b);
+    peer_frame(header_byte(TYPE_ACK, 1, 0), 0, 1'b1, 1'b0, peer_done);
     wait_done(1, 10);
     if (done_cycles.size() >= 1 && (done_codes[0] != 0 || done_cycles[0] > peer_done + 1)) begin
       fail($sformatf(
@@ -334,8 +349,8 @@ module tb_link_arq_unit
            ));
     end
     wait_cycles(2);
-    if (seq !== 1'b1 || sync !== 1'b0) fail("SEQ 1 and SYNC 0 after an acknowledged message");
-    expected[EV_TX_FRAME] = 1;
+    if (seq !== 1'b0 || sync !== 1'b0) fail("SEQ 0 and SYNC 0 after an acknowledged message");
+    expected[EV_TX_FRAME] = 2;
     expected[EV_TX_ACKED] = 1;
     expect_events(expected, "acknowledged");
     // 2. NAK then ACK: the repeat starts TURNAROUND bit periods after the
@@ -343,21 +358,21 @@ module tb_link_arq_unit
              tx_end_cycles.size(), done_cycles.size());
     // NAK's last bit (H2 after its last middle edge).
     offer(3);
-    while (starts.size() < 2) wait_cycles(1);
-    check_start(1, starts[1].cycle, starts[1].cycle, header_byte(TYPE_DATA, 1, 0), 3,
+    while (starts.size() < 3) wait_cycles(1);
+    check_start(2, starts[2].cycle, starts[2].cycle, header_byte(TYPE_DATA, 0, 0), 3,
                 "second message");
-    while (tx_end_cycles.size() < 2) wait_cycles(1);
-    wait_cycles(t * b);
-    peer_frame(header_byte(TYPE_NAK, 1, 0), 0, 1'b1, 1'b0, peer_done);
-    while (starts.size() < 3 && cycle < peer_done + (t + 4) * b) wait_cycles(1);
-    // After a NAK the wait is TURNAROUND + ROLE (section 8.3).
-    check_start(2, peer_done - 1 + h2 + (t + ROLE) * b, peer_done + h2 + (t + ROLE) * b + 4,
-                header_byte(TYPE_DATA, 1, 0), 3, "attempt after NAK");
     while (tx_end_cycles.size() < 3) wait_cycles(1);
     wait_cycles(t * b);
-    peer_frame(header_byte(TYPE_ACK, 1, 0), 0, 1'b1, 1'b0, peer_done);
+    peer_frame(header_byte(TYPE_NAK, 0, 0), 0, 1'b1, 1'b0, peer_done);
+    while (starts.size() < 4 && cycle < peer_done + (t + 4) * b) wait_cycles(1);
+    // After a NAK the wait is TURNAROUND + ROLE (section 8.3).
+    check_start(3, peer_done - 1 + h2 + (t + ROLE) * b, peer_done + h2 + (t + ROLE) * b + 4,
+                header_byte(TYPE_DATA, 0, 0), 3, "attempt after NAK");
+    while (tx_end_cycles.size() < 4) wait_cycles(1);
+    wait_cycles(t * b);
+    peer_frame(header_byte(TYPE_ACK, 0, 0), 0, 1'b1, 1'b0, peer_done);
     wait_done(2, 10);
-    expected[EV_TX_FRAME] = 3;
+    expected[EV_TX_FRAME] = 4;
     expected[EV_TX_RETRY] = 1;
     expected[EV_TX_ACKED] = 2;
     expect_events(expected, "NAK");
@@ -366,18 +381,18 @@ module tb_link_arq_unit
              tx_end_cycles.size(), done_cycles.size());
     // frame ended; an ACK of the other SEQ is ignored.
     offer(1);
-    while (tx_end_cycles.size() < 4) wait_cycles(1);
-    wait_cycles(t * b);
-    peer_frame(header_byte(TYPE_ACK, 1, 0), 0, 1'b1, 1'b0, peer_done);
-    while (starts.size() < 5 && cycle < tx_end_cycles[3] + (ack_timeout_q + 4) * b) wait_cycles(1);
-    check_start(4, tx_end_cycles[3] + ack_timeout_q * b - 2,
-                tx_end_cycles[3] + ack_timeout_q * b + 4, header_byte(TYPE_DATA, 0, 0), 1,
-                "attempt after the ACK timeout");
     while (tx_end_cycles.size() < 5) wait_cycles(1);
     wait_cycles(t * b);
     peer_frame(header_byte(TYPE_ACK, 0, 0), 0, 1'b1, 1'b0, peer_done);
+    while (starts.size() < 6 && cycle < tx_end_cycles[4] + (ack_timeout_q + 4) * b) wait_cycles(1);
+    check_start(5, tx_end_cycles[4] + ack_timeout_q * b - 2,
+                tx_end_cycles[4] + ack_timeout_q * b + 4, header_byte(TYPE_DATA, 1, 0), 1,
+                "attempt after the ACK timeout");
+    while (tx_end_cycles.size() < 6) wait_cycles(1);
+    wait_cycles(t * b);
+    peer_frame(header_byte(TYPE_ACK, 1, 0), 0, 1'b1, 1'b0, peer_done);
     wait_done(3, 10);
-    expected[EV_TX_FRAME] = 5;
+    expected[EV_TX_FRAME] = 6;
     expected[EV_TX_RETRY] = 2;
     expected[EV_TX_ACKED] = 3;
     expect_events(expected, "timeout");
@@ -386,46 +401,62 @@ module tb_link_arq_unit
              tx_end_cycles.size(), done_cycles.size());
     offer(2);
     tx_collide_next = 1'b1;
-    while (tx_end_cycles.size() < 6) wait_cycles(1);
+    while (tx_end_cycles.size() < 7) wait_cycles(1);
     lfsr = lfsr_step(lfsr);
-    while (starts.size() < 7 && cycle < tx_end_cycles[5] + (t + 40) * b) wait_cycles(1);
+    while (starts.size() < 8 && cycle < tx_end_cycles[6] + (t + 40) * b) wait_cycles(1);
     begin
       int unsigned backoff = backoff_bits(lfsr, 1, ROLE);
-      check_start(6, tx_end_cycles[5] + (t + backoff) * b - 2,
-                  tx_end_cycles[5] + (t + backoff) * b + 4, header_byte(TYPE_DATA, 1, 0), 2,
+      check_start(7, tx_end_cycles[6] + (t + backoff) * b - 2,
+                  tx_end_cycles[6] + (t + backoff) * b + 4, header_byte(TYPE_DATA, 0, 0), 2,
                   $sformatf("attempt after a collision (BACKOFF %0d)", backoff));
     end
-    while (tx_end_cycles.size() < 7) wait_cycles(1);
+    while (tx_end_cycles.size() < 8) wait_cycles(1);
     wait_cycles(t * b);
-    peer_frame(header_byte(TYPE_ACK, 1, 0), 0, 1'b1, 1'b0, peer_done);
+    peer_frame(header_byte(TYPE_ACK, 0, 0), 0, 1'b1, 1'b0, peer_done);
     wait_done(4, 10);
-    expected[EV_TX_FRAME]  = 7;
+    expected[EV_TX_FRAME]  = 8;
     expected[EV_TX_RETRY]  = 3;
     expected[EV_TX_ACKED]  = 4;
     expected[EV_COLLISION] = 1;
     expect_events(expected, "collision");
-    // 5. Retries exhausted by timeouts: NO_ACK; SEQ toggles, SYNC set.
+    // 5. Retries of the DATA frame exhausted by timeouts: NO_ACK; SEQ
+    // toggles, SYNC set.
     $display("phase 5 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(),
              tx_end_cycles.size(), done_cycles.size());
     offer(4);
     wait_done(5, (1 + retry_limit_q) * (ack_timeout_q + frame_bits(8, 4) + t + 4) * b);
     if (done_codes.size() >= 5 && done_codes[4] != CODE_NO_ACK)
       fail($sformatf("status %0d, expected NO_ACK", done_codes[4]));
-    if (starts.size() != 8 + retry_limit_q)
-      fail($sformatf("%0d starts, expected %0d", starts.size(), 8 + retry_limit_q));
+    if (starts.size() != 9 + retry_limit_q)
+      fail($sformatf("%0d starts, expected %0d", starts.size(), 9 + retry_limit_q));
+    for (int i = 8; i < starts.size(); i++) begin
+      if (starts[i].hdr != header_byte(TYPE_DATA, 1, 0) || starts[i].len != 4)
+        fail($sformatf(
+             "attempt %0d of the unanswered message: header %02h length %0d",
+             i - 8,
+             starts[i].hdr,
+             starts[i].len
+             ));
+    end
     wait_cycles(2);
-    if (seq !== 1'b1 || sync !== 1'b1) fail("SEQ 1 and SYNC 1 after NO_ACK");
-    expected[EV_TX_FRAME] = 8 + retry_limit_q;
+    if (seq !== 1'b0 || sync !== 1'b1) fail("SEQ 0 and SYNC 1 after NO_ACK");
+    expected[EV_TX_FRAME] = 9 + retry_limit_q;
     expected[EV_TX_RETRY] = 3 + retry_limit_q;
     expected[EV_NO_ACK]   = 1;
     expect_events(expected, "retries exhausted");
-    // 6. Retries exhausted by collisions: COLLISION, back-off window per
+    // 6. The SYNC frame's attempts exhausted by collisions: COLLISION, the
     $display("phase 6 at cycle %0d: starts %0d ends %0d done %0d", cycle, starts.size(),
              tx_end_cycles.size(), done_cycles.size());
-    // collision of the message (n = 1, 2, ...).
+    // back-off window per collision of the message (n = 1, 2, ...); the
+    // DATA frame is never sent.
     offer(1);
     for (int n = 1; n <= retry_limit_q + 1; n++) begin
       int unsigned ends_before = tx_end_cycles.size();
+      if (n == 1) begin
+        while (starts.size() < 10 + retry_limit_q) wait_cycles(1);
+        check_start(9 + retry_limit_q, starts[9+retry_limit_q].cycle, starts[9+retry_limit_q].cycle,
+                    header_byte(TYPE_DATA, 0, 1), 0, "SYNC frame after NO_ACK");
+      end
       tx_collide_next = 1'b1;
       while (tx_end_cycles.size() == ends_before) wait_cycles(1);
       lfsr = lfsr_step(lfsr);
@@ -435,15 +466,25 @@ module tb_link_arq_unit
         longint end_cycle = tx_end_cycles[tx_end_cycles.size()-1];
         while (starts.size() == index && cycle < end_cycle + (t + 40) * b) wait_cycles(1);
         check_start(index, end_cycle + (t + backoff) * b - 2, end_cycle + (t + backoff) * b + 4,
-                    header_byte(TYPE_DATA, 1, 1), 1, $sformatf(
-                    "collision %0d, BACKOFF %0d", n, backoff));
+                    header_byte(TYPE_DATA, 0, 1), 0, $sformatf(
+                    "SYNC frame collision %0d, BACKOFF %0d", n, backoff));
       end
     end
     wait_done(6, 100);
     if (done_codes.size() >= 6 && done_codes[5] != CODE_COLLISION)
       fail($sformatf("status %0d, expected COLLISION", done_codes[5]));
-    wait_cycles(2);
-    if (seq !== 1'b0 || sync !== 1'b1) fail("SEQ 0 and SYNC 1 after COLLISION");
+    wait_cycles((t + 40) * b);
+    if (starts.size() != 10 + 2 * retry_limit_q)
+      fail($sformatf(
+           "%0d starts after the failed SYNC frame, expected %0d",
+           starts.size(),
+           10 + 2 * retry_limit_q
+           ));
+    if (seq !== 1'b1 || sync !== 1'b1) fail("SEQ 1 and SYNC 1 after COLLISION");
+    expected[EV_TX_FRAME]  = 10 + 2 * retry_limit_q;
+    expected[EV_TX_RETRY]  = 3 + 2 * retry_limit_q;
+    expected[EV_COLLISION] = 2 + retry_limit_q;
+    expect_events(expected, "SYNC frame's attempts exhausted");
   endtask
 
   typedef struct {
@@ -465,20 +506,28 @@ module tb_link_arq_unit
     int unsigned h2 = b - b / 2;
     int unsigned expected[10] = '{default: 0};
     case_t cases[$];
-    cases.push_back('{header_byte(TYPE_DATA, 0, 1), 5, 1, 1, TYPE_ACK, 0, 1, EV_RX_FRAME});
-    cases.push_back('{header_byte(TYPE_DATA, 0, 1), 5, 1, 1, TYPE_ACK, 0, 0, EV_RX_DUP});
-    cases.push_back('{header_byte(TYPE_DATA, 1, 0), 3, 1, 0, TYPE_NAK, 1, 0, EV_OVERFLOW});
-    cases.push_back('{header_byte(TYPE_DATA, 1, 0), 0, 1, 0, TYPE_ACK, 1, 0, EV_RX_ACCEPT});
-    cases.push_back('{header_byte(TYPE_DATA, 1, 0), 0, 1, 0, TYPE_ACK, 1, 0, EV_RX_DUP});
-    cases.push_back('{header_byte(TYPE_DATA, 0, 0), 7, 0, 1, TYPE_NAK, 0, 0, -1});
-    cases.push_back('{header_byte(TYPE_DATA, 0, 0), 7, 1, 1, TYPE_ACK, 0, 1, EV_RX_FRAME});
+    // Section 8.2: a SYNC frame (DATA, SYNC 1, length 0) is answered ACK,
+    // accepted (rx_accept), nothing committed, never a duplicate, and clears
+    // have_last; a DATA frame with SYNC 0 is a duplicate when have_last and
+    // SEQ == last_seq. A SYNC frame with a payload is a FORMAT error (5.4).
+    cases.push_back('{header_byte(TYPE_DATA, 0, 1), 0, 1, 1, TYPE_ACK, 0, 0, EV_RX_ACCEPT});
+    cases.push_back('{header_byte(TYPE_DATA, 1, 0), 5, 1, 1, TYPE_ACK, 1, 1, EV_RX_FRAME});
+    cases.push_back('{header_byte(TYPE_DATA, 1, 0), 5, 1, 1, TYPE_ACK, 1, 0, EV_RX_DUP});
+    cases.push_back('{header_byte(TYPE_DATA, 0, 0), 3, 1, 0, TYPE_NAK, 0, 0, EV_OVERFLOW});
+    cases.push_back('{header_byte(TYPE_DATA, 0, 0), 0, 1, 0, TYPE_ACK, 0, 0, EV_RX_ACCEPT});
+    cases.push_back('{header_byte(TYPE_DATA, 0, 0), 0, 1, 0, TYPE_ACK, 0, 0, EV_RX_DUP});
+    cases.push_back('{header_byte(TYPE_DATA, 1, 0), 7, 0, 1, TYPE_NAK, 1, 0, -1});
+    cases.push_back('{header_byte(TYPE_DATA, 1, 0), 7, 1, 1, TYPE_ACK, 1, 1, EV_RX_FRAME});
     cases.push_back('{8'h21, 1, 1, 1, 0, 0, 0, -1});
     cases.push_back('{header_byte(TYPE_ACK, 0, 1), 0, 1, 0, 0, 0, 0, -1});
     cases.push_back('{header_byte(TYPE_ACK, 1, 0), 0, 1, 0, 0, 0, 0, -1});
     cases.push_back('{header_byte(TYPE_NAK, 1, 0), 0, 0, 0, 0, 0, 0, -1});
-    cases.push_back('{header_byte(TYPE_DATA, 1, 1), MAX_PAYLOAD, 1, 1, TYPE_ACK, 1, 1, EV_RX_FRAME
+    cases.push_back('{header_byte(TYPE_DATA, 1, 1), MAX_PAYLOAD, 1, 1, 0, 0, 0, -1});
+    cases.push_back('{header_byte(TYPE_DATA, 1, 1), 0, 1, 1, TYPE_ACK, 1, 0, EV_RX_ACCEPT});
+    cases.push_back('{header_byte(TYPE_DATA, 1, 1), 0, 1, 1, TYPE_ACK, 1, 0, EV_RX_ACCEPT});
+    cases.push_back('{header_byte(TYPE_DATA, 1, 0), MAX_PAYLOAD, 1, 1, TYPE_ACK, 1, 1, EV_RX_FRAME
                     });
-    cases.push_back('{header_byte(TYPE_DATA, 1, 1), MAX_PAYLOAD, 1, 1, TYPE_ACK, 1, 0, EV_RX_DUP});
+    cases.push_back('{header_byte(TYPE_DATA, 1, 0), MAX_PAYLOAD, 1, 1, TYPE_ACK, 1, 0, EV_RX_DUP});
     foreach (cases[i]) begin
       int unsigned start_count = starts.size();
       int unsigned commit_count = commit_cycles.size();
@@ -533,7 +582,8 @@ module tb_link_arq_unit
     int unsigned t = turnaround_q;
     int unsigned b = bit_cycles_q;
     wait_cycles((t + 2) * b);
-    // Stuck low while the DATA frame is being sent: stop, STUCK_LOW.
+    // Stuck low while the message's first frame (its SYNC frame, section 8.2)
+    // is being sent: stop, STUCK_LOW.
     offer(6);
     while (starts.size() < 1) wait_cycles(1);
     wait_cycles(30);
@@ -599,7 +649,7 @@ module tb_link_arq_unit
     // Pending answer dropped by disable.
     en = 1'b1;
     wait_cycles((t + 2) * b);
-    peer_frame(header_byte(TYPE_DATA, 0, 1), 2, 1'b1, 1'b1, peer_done);
+    peer_frame(header_byte(TYPE_DATA, 0, 0), 2, 1'b1, 1'b1, peer_done);
     wait_cycles(2);
     en = 1'b0;
     wait_cycles(2);
@@ -607,7 +657,7 @@ module tb_link_arq_unit
     wait_cycles((t + 4) * b);
     if (starts.size() != 3) fail("answer sent after a disable");
     // Pending answer dropped by a stuck event.
-    peer_frame(header_byte(TYPE_DATA, 0, 1), 2, 1'b1, 1'b1, peer_done);
+    peer_frame(header_byte(TYPE_DATA, 1, 0), 2, 1'b1, 1'b1, peer_done);
     wait_cycles(2);
     stuck = 1'b1;
     wait_cycles(4);

@@ -274,13 +274,15 @@ module tb_link_rx_unit
     end
   endfunction
 
-  // Section 5.4: TYPE 0, reserved bits, SYNC in an ACK or NAK, or an ACK or
-  // NAK with a length other than 0 is a FORMAT error.
+  // Section 5.4: TYPE 0, reserved bits, SYNC in an ACK or NAK, or an ACK,
+  // a NAK or a SYNC frame (DATA with SYNC 1) with a length other than 0 is a
+  // FORMAT error.
   function automatic bit format_good(input byte unsigned header, input byte unsigned length);
     int unsigned frame_type = header[1:0];
     if (frame_type == 0) return 1'b0;
     if (header[7:4] != 0) return 1'b0;
     if (frame_type != TYPE_DATA && (header[3] || length != 0)) return 1'b0;
+    if (frame_type == TYPE_DATA && header[3] && length != 0) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -453,6 +455,10 @@ module tb_link_rx_unit
         frames.push_back(build_frame(8'h21, random_bytes(1)));
         frames.push_back(build_frame(header_byte(TYPE_ACK, 1, 1), none));
         frames.push_back(build_frame(header_byte(TYPE_NAK, 0, 0), random_bytes(1)));
+        frames.push_back(build_frame(header_byte(TYPE_DATA, 0, 1), none));
+        frames.push_back(build_frame(header_byte(TYPE_DATA, 1, 1), none));
+        frames.push_back(build_frame(header_byte(TYPE_DATA, 1, 1), random_bytes(1)));
+        frames.push_back(build_frame(header_byte(TYPE_DATA, 0, 1), random_bytes(3)));
         bad = data_frame(5);
         bad[4] ^= 8'h01;
         frames.push_back(bad);
