@@ -8,6 +8,9 @@
 +define+TB_LINK_LOST_ACK
 +define+TB_LINK_RETRIES
 +define+TB_LINK_OVERFLOW
++define+TB_LINK_SYNC_LOST_ACK
++define+TB_LINK_SYNC_RETRIES
++define+TB_LINK_SYNC_PAYLOAD
 rtl/puf_ram_1r1w.sv
 rtl/link/puf_link_pkg.sv
 rtl/link/puf_link_host_if.sv

@@ -7,6 +7,7 @@
 +define+TB_LINK_STUCK
 +define+TB_LINK_COLLISION
 +define+TB_LINK_RESET
++define+TB_LINK_RESET_SENDER
 rtl/puf_ram_1r1w.sv
 rtl/link/puf_link_pkg.sv
 rtl/link/puf_link_host_if.sv

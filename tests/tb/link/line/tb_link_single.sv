@@ -772,6 +772,62 @@ module tb_link_single
     peer_answer(frame_type, seq);
   endtask
 
+  // The bench peer's receiver state of section 8.2, kept from the frames of
+  // the DUT that the peer acknowledges: a SYNC frame clears have_last, a DATA
+  // frame with SYNC 0 is a duplicate when have_last and SEQ == last_seq.
+  bit peer_have_last = 1'b0;
+  bit peer_last_seq = 1'b0;
+  int unsigned dut_sync_frames = 0;  // SYNC frames of the DUT acknowledged
+
+  // The peer takes a DATA frame of the DUT (that it will acknowledge): a
+  // duplicate here means that the message would be dropped.
+  function automatic void peer_accept(input bit seq, input bit sync, input string what);
+    if (sync) begin
+      peer_have_last = 1'b0;
+    end else begin
+      if (peer_have_last && seq == peer_last_seq) begin
+        fail($sformatf(
+             "%s: DATA frame with SEQ %0d is a duplicate at the peer (section 8.2)", what, seq));
+      end
+      peer_have_last = 1'b1;
+      peer_last_seq  = seq;
+    end
+  endfunction
+
+  // A message of the DUT (section 8.2): while its SYNC flag is 1 the message
+  // opens with a SYNC frame (DATA, SYNC 1, length 0, the current SEQ), which
+  // the peer acknowledges; then SEQ toggles, SYNC becomes 0, and the DATA
+  // frame with SYNC 0 follows TURNAROUND bit periods after the ACK (BACKOFF
+  // 0, section 8.3). seq and sync are the bench's model of the DUT's sender
+  // and are updated; the DATA frame is left for the caller to answer.
+  task automatic expect_message(inout bit seq, inout bit sync, input bytes_t payload,
+                                input string what, output wire_frame_t frame);
+    if (sync) begin
+      bytes_t none;
+      expect_data(seq, 1'b1, none, {what, ": SYNC frame"}, frame);
+      peer_accept(seq, 1'b1, what);
+      peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+      dut_sync_frames++;
+      seq  = !seq;
+      sync = 1'b0;
+      expect_data(seq, 1'b0, payload, what, frame);
+      check_gap(frame.start_ns, peer_end_ns, turnaround, {what, ": DATA frame after the SYNC ACK"});
+    end else begin
+      expect_data(seq, 1'b0, payload, what, frame);
+    end
+    peer_accept(seq, 1'b0, what);
+  endtask
+
+  // The bench peer opens its sequence (section 8.2, the peer as sender after
+  // its reset or a failure): a SYNC frame with the given SEQ, answered ACK
+  // with that SEQ, nothing delivered. Counted in RX_FRAMES by the DUT.
+  task automatic peer_sync(input bit seq, input string what);
+    bytes_t none;
+    wait_quiet(peer_turnaround);
+    peer_data(seq, 1'b1, none);
+    expect_answer(TYPE_ACK, seq, {what, ": SYNC frame"});
+  endtask
+
   // Client message status: waits for the next strobe.
   task automatic expect_status(input int unsigned code, input string what,
                                input realtime timeout_ns = 0.0);
@@ -850,9 +906,9 @@ module tb_link_single
     bit [31:0] setting_mask[7] = '{32'hFFFF, 32'hFF, 32'hF, 32'hFF, 32'hFFFF, 32'hF, 32'hFFFF};
     expect_reg(REG_ID, ID_VALUE, "ID");
     expect_reg(REG_CTRL, 0, "CTRL reset");
-    // STATUS: LINE high; TX_SYNC (bit 6) masked: section 8.2 resets SYNC to 1
-    // while section 10.2 gives the reset value 0x0000_0008.
-    expect_reg(REG_STATUS, 32'h8, "STATUS reset", 32'hFFFF_FFBF);
+    // STATUS: LINE high and TX_SYNC set (SYNC resets to 1, sections 8.2 and
+    // 10.2).
+    expect_reg(REG_STATUS, 32'h48, "STATUS reset");
     expect_reg(REG_ISR, 0, "ISR reset");
     expect_reg(REG_IRQ_ENABLE, 0, "IRQ_ENABLE reset");
     /*verilator unroll_disable*/
@@ -1020,11 +1076,18 @@ module tb_link_single
   // The DUT receives DATA frames of every length 0 .. MAX_PAYLOAD + 1.
   task automatic test_rx_lengths();
     bit seq = 1'b0;
-    bit sync = 1'b1;
+    bit sync = 1'b0;
     int unsigned delta[int];
     int unsigned step = MAX_PAYLOAD > 80 ? 7 : 1;
     configure();
     snapshot();
+    // The peer opens with a SYNC frame (section 8.2): accepted, counted,
+    // nothing delivered; its DATA frames follow with the toggled SEQ.
+    peer_sync(seq, "first frame");
+    wait_cycles(20);
+    expect_no_delivery("SYNC frame");
+    delta[CNT_RX_FRAMES] = 1;
+    seq = !seq;
     /*verilator unroll_disable*/
     for (
         int length = 0;
@@ -1041,8 +1104,7 @@ module tb_link_single
         expect_no_delivery("DATA of 0 bytes");
       end
       delta[CNT_RX_FRAMES]++;
-      seq  = !seq;
-      sync = 1'b0;
+      seq = !seq;
     end
     expect_counts(delta, "lengths 0 .. MAX_PAYLOAD");
     delta.delete();
@@ -1095,7 +1157,10 @@ module tb_link_single
     ) begin
       bytes_t payload = random_bytes(length);
       client_send(payload);
-      expect_data(seq, sync, payload, $sformatf("message of %0d bytes", length), frame);
+      // The first message opens with the SYNC frame (counted in TX_FRAMES,
+      // not in TX_ACKED, section 9.3).
+      if (sync) delta[CNT_TX_FRAMES]++;
+      expect_message(seq, sync, payload, $sformatf("message of %0d bytes", length), frame);
       if (previous_ack_end != 0.0) begin
         // The next DATA frame follows the ACK after TURNAROUND (section 8.7).
         check_gap(frame.start_ns, previous_ack_end, turnaround, "DATA after the ACK");
@@ -1105,7 +1170,6 @@ module tb_link_single
       delta[CNT_TX_FRAMES]++;
       delta[CNT_TX_ACKED]++;
       seq = !seq;
-      sync = 1'b0;
       // The next message is taken after the strobe; its start is checked
       // when its bytes take less than the turnaround.
       previous_ack_end = length + step + 16 < turnaround * bit_cycles ? peer_end_ns : 0.0;
@@ -1123,7 +1187,7 @@ module tb_link_single
       delta.delete();
       // SEQ and SYNC unchanged by a LENGTH message.
       client_send(random_bytes(1));
-      expect_data(seq, sync, last_sent, "message after a LENGTH one", frame);
+      expect_message(seq, sync, last_sent, "message after a LENGTH one", frame);
       peer_reply_after(frame.end_ns, TYPE_ACK, seq);
       expect_status(0, "message after a LENGTH one");
     end
@@ -1149,7 +1213,7 @@ module tb_link_single
     client_send(payloads[0]);
     /*verilator unroll_disable*/
     for (int i = 0; i < 6; i++) begin
-      expect_data(seq, sync, payloads[i], $sformatf("back-to-back message %0d", i), frame);
+      expect_message(seq, sync, payloads[i], $sformatf("back-to-back message %0d", i), frame);
       if (i > 0 && payloads[i].size() + 16 < turnaround * bit_cycles) begin
         check_gap(frame.start_ns, peer_end_ns, turnaround, "DATA after the ACK");
       end
@@ -1158,8 +1222,7 @@ module tb_link_single
       // the next message follows at once.
       expect_status(0, $sformatf("back-to-back message %0d", i));
       if (i + 1 < 6) client_send(payloads[i+1]);
-      seq  = !seq;
-      sync = 1'b0;
+      seq = !seq;
     end
   endtask
 `else
@@ -1191,15 +1254,14 @@ module tb_link_single
       reg_write(REG_TX_DATA, 1, 1'b1);  // busy
       reg_write(REG_TX_CTRL, 32'h2, 1'b1);
       reg_write(REG_TX_CTRL, 32'h1, 1'b1);
-      expect_data(seq, sync, payload, $sformatf("host message of %0d bytes", payload.size()),
-                  frame);
+      expect_message(seq, sync, payload, $sformatf("host message of %0d bytes", payload.size()),
+                     frame);
       peer_reply_after(frame.end_ns, TYPE_ACK, seq);
       wait_cycles(10 + 3 * bit_cycles);
       expect_reg(REG_TX_STATUS, 32'h200, "TX_STATUS done", 32'hF300);
       expect_reg(REG_ISR, 32'h1, "TX_DONE cause", 32'h1);
       reg_write(REG_ISR, 32'h1);
-      seq  = !seq;
-      sync = 1'b0;
+      seq = !seq;
     end
     // Host message that fails: code NO_ACK in TX_STATUS.
     reg_write(REG_TX_DATA, 8'h5A);
@@ -1212,20 +1274,22 @@ module tb_link_single
     expect_reg(REG_TX_STATUS, 32'h200 | (CODE_NO_ACK << 12), "TX_STATUS NO_ACK", 32'hF300);
     reg_write(REG_TX_CTRL, 32'h2);  // CLEAR clears DONE
     expect_reg(REG_TX_STATUS, 0, "TX_STATUS after CLEAR", 32'h3FF);
-    // Receiving: two frames into the two buffers, read back through RX_DATA.
-    seq  = 1'b0;
-    sync = 1'b1;
+    // Receiving: two frames into the two buffers, read back through RX_DATA,
+    // after the peer's SYNC frame (nothing buffered for it).
+    seq = 1'b0;
+    peer_sync(seq, "host route");
+    expect_reg(REG_RX_STATUS, 0, "RX_STATUS after a SYNC frame");
+    seq = !seq;
     /*verilator unroll_disable*/
     for (int k = 0; k < 3; k++) begin
       bytes_t payload = random_bytes(k == 1 ? MAX_PAYLOAD : k + 1);
       bytes_t second = random_bytes(2);
       wait_quiet(peer_turnaround);
-      peer_data(seq, sync, payload);
+      peer_data(seq, 1'b0, payload);
       expect_answer(TYPE_ACK, seq, "host-route DATA");
-      seq  = !seq;
-      sync = 1'b0;
+      seq = !seq;
       wait_quiet(peer_turnaround);
-      peer_data(seq, sync, second);
+      peer_data(seq, 1'b0, second);
       expect_answer(TYPE_ACK, seq, "host-route second DATA");
       seq = !seq;
       expect_reg(REG_RX_STATUS, {14'h0, 2'd2, 8'(payload.size()), 8'(payload.size())},
@@ -1279,51 +1343,56 @@ module tb_link_single
     bytes_t payload;
     bytes_t frame_bytes;
     bytes_t none;
+    bit seq = 1'b0;
+    bit sync = 1'b1;
     configure();
     snapshot();
-    // NAK, then ACK: one retransmission with the same SEQ and SYNC.
+    // NAK, then ACK: one retransmission with the same SEQ and SYNC 0, after
+    // the SYNC frame (section 8.2): frames SYNC (SEQ 0), DATA (SEQ 1) twice.
     payload = random_bytes(5);
     client_send(payload);
-    expect_data(0, 1, payload, "first attempt", frame);
-    peer_reply_after(frame.end_ns, TYPE_NAK, 0);
-    expect_data(0, 1, payload, "attempt after NAK", frame);
+    expect_message(seq, sync, payload, "first attempt", frame);
+    peer_reply_after(frame.end_ns, TYPE_NAK, seq);
+    expect_data(seq, 0, payload, "attempt after NAK", frame);
     begin
       // After a NAK the wait is TURNAROUND + ROLE bit periods (section 8.3).
       check_gap(frame.start_ns, peer_end_ns, turnaround + ROLE, "retransmission after the NAK");
     end
-    peer_reply_after(frame.end_ns, TYPE_ACK, 0);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
     expect_status(0, "message after a NAK");
-    delta[CNT_TX_FRAMES]  = 2;
+    seq = !seq;
+    delta[CNT_TX_FRAMES] = 3;
     delta[CNT_TX_RETRIES] = 1;
-    delta[CNT_TX_ACKED]   = 1;
+    delta[CNT_TX_ACKED] = 1;
     expect_counts(delta, "NAK and retransmit");
     delta.delete();
     // ACK with the other SEQ: ignored, the timeout repeats the frame.
     payload = random_bytes(2);
     client_send(payload);
-    expect_data(1, 0, payload, "second message", frame);
-    peer_reply_after(frame.end_ns, TYPE_ACK, 0);
-    expect_data(1, 0, payload, "attempt after an ACK of the other SEQ", frame);
-    peer_reply_after(frame.end_ns, TYPE_ACK, 1);
+    expect_message(seq, sync, payload, "second message", frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, !seq);
+    expect_data(seq, 0, payload, "attempt after an ACK of the other SEQ", frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
     expect_status(0, "message after a wrong-SEQ ACK");
-    delta[CNT_TX_FRAMES]  = 2;
+    seq = !seq;
+    delta[CNT_TX_FRAMES] = 2;
     delta[CNT_TX_RETRIES] = 1;
-    delta[CNT_TX_ACKED]   = 1;
+    delta[CNT_TX_ACKED] = 1;
     expect_counts(delta, "ACK of the other SEQ");
     delta.delete();
     // Bad CRC on an ACK: counted, ignored, the timeout repeats the frame.
     payload = random_bytes(3);
     client_send(payload);
-    expect_data(0, 0, payload, "third message", frame);
-    frame_bytes = build_frame(header_byte(TYPE_ACK, 0, 0), none);
+    expect_message(seq, sync, payload, "third message", frame);
+    frame_bytes = build_frame(header_byte(TYPE_ACK, seq, 0), none);
     frame_bytes[3] ^= 8'h01;
     begin
       realtime wait_until = frame.end_ns + real'(peer_turnaround) * dut_bit_ns();
       if (wait_until > $realtime) #(wait_until - $realtime);
     end
     peer_frame(frame_bytes);
-    expect_data(0, 0, payload, "attempt after a bad-CRC ACK", frame);
-    peer_reply_after(frame.end_ns, TYPE_ACK, 0);
+    expect_data(seq, 0, payload, "attempt after a bad-CRC ACK", frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
     expect_status(0, "message after a bad-CRC ACK");
     delta[CODE_CRC] = 1;
     delta[CNT_TX_FRAMES] = 2;
@@ -1352,9 +1421,11 @@ module tb_link_single
     expect_counts(delta, "bad-CRC DATA");
     delta.delete();
     // FORMAT errors (good CRC): TYPE 0, reserved bits, SYNC in ACK, ACK with a
-    // payload, NAK with a payload; none answered.
+    // payload, NAK with a payload, a SYNC frame with a payload (section 5.4);
+    // none answered.
     begin
       bytes_t bad[$];
+      bad.push_back(build_frame(header_byte(TYPE_DATA, 0, 1), random_bytes(3)));
       bad.push_back(build_frame(8'h00, random_bytes(2)));
       bad.push_back(build_frame(8'h04, none));
       bad.push_back(build_frame(8'h11, random_bytes(1)));
@@ -1394,52 +1465,64 @@ module tb_link_single
   task automatic test_duplicates();
     int unsigned delta[int];
     bytes_t payload[6];
+    bytes_t none;
     configure();
     snapshot();
     /*verilator unroll_disable*/
     foreach (payload[i]) payload[i] = random_bytes(1 + i);
-    // SEQ 0 SYNC 1, then the same again (the ACK was lost): duplicate.
+    // The peer opens with a SYNC frame, SEQ 0: accepted, nothing delivered.
+    peer_sync(0, "opening");
+    // SEQ 1 SYNC 0, then the same again (the ACK was lost): duplicate.
     wait_quiet(peer_turnaround);
-    peer_data(0, 1, payload[0]);
-    expect_answer(TYPE_ACK, 0, "first DATA");
+    peer_data(1, 0, payload[0]);
+    expect_answer(TYPE_ACK, 1, "first DATA");
     expect_delivery(payload[0], "first DATA");
     wait_quiet(peer_turnaround);
-    peer_data(0, 1, payload[0]);
-    expect_answer(TYPE_ACK, 0, "repeated first DATA");
-    // SEQ 1 SYNC 0: new; repeated: duplicate.
+    peer_data(1, 0, payload[0]);
+    expect_answer(TYPE_ACK, 1, "repeated first DATA");
+    // SEQ 0: new; repeated: duplicate.
     wait_quiet(peer_turnaround);
-    peer_data(1, 0, payload[1]);
-    expect_answer(TYPE_ACK, 1, "second DATA");
+    peer_data(0, 0, payload[1]);
+    expect_answer(TYPE_ACK, 0, "second DATA");
     expect_delivery(payload[1], "second DATA");
     wait_quiet(peer_turnaround);
-    peer_data(1, 0, payload[1]);
-    expect_answer(TYPE_ACK, 1, "repeated second DATA");
-    // SEQ 1 SYNC 1 after SEQ 1 SYNC 0: new (the sender had a failure).
+    peer_data(0, 0, payload[1]);
+    expect_answer(TYPE_ACK, 0, "repeated second DATA");
+    // SEQ 1: new, delivered; its ACKs lost, the repeat a duplicate. The
+    // peer's message fails (NO_ACK), its SEQ toggles to 0 and SYNC is set.
     wait_quiet(peer_turnaround);
-    peer_data(1, 1, payload[2]);
-    expect_answer(TYPE_ACK, 1, "SYNC DATA with the last SEQ");
-    expect_delivery(payload[2], "SYNC DATA with the last SEQ");
-    // SEQ 1 SYNC 1 again: duplicate (last_sync set).
+    peer_data(1, 0, payload[2]);
+    expect_answer(TYPE_ACK, 1, "third DATA");
+    expect_delivery(payload[2], "third DATA");
     wait_quiet(peer_turnaround);
-    peer_data(1, 1, payload[2]);
-    expect_answer(TYPE_ACK, 1, "repeated SYNC DATA");
-    // SEQ 0 SYNC 1: new.
+    peer_data(1, 0, payload[2]);
+    expect_answer(TYPE_ACK, 1, "repeated third DATA");
+    // SYNC frame, SEQ 0, twice (its first ACK lost): never a duplicate,
+    // accepted both times (RX_FRAMES), nothing delivered.
+    peer_sync(0, "after the failure");
+    peer_sync(0, "repeated after the failure");
+    // SEQ 1 again after the SYNC frame: new (have_last cleared), although
+    // the last DATA frame accepted had SEQ 1; the repeat is a duplicate.
     wait_quiet(peer_turnaround);
-    peer_data(0, 1, payload[3]);
-    expect_answer(TYPE_ACK, 0, "SYNC DATA with the other SEQ");
-    expect_delivery(payload[3], "SYNC DATA with the other SEQ");
+    peer_data(1, 0, payload[3]);
+    expect_answer(TYPE_ACK, 1, "DATA after the SYNC frame, last SEQ");
+    expect_delivery(payload[3], "DATA after the SYNC frame, last SEQ");
+    wait_quiet(peer_turnaround);
+    peer_data(1, 0, payload[3]);
+    expect_answer(TYPE_ACK, 1, "repeated DATA after the SYNC frame");
     wait_cycles(20);
     expect_no_delivery("duplicates");
-    delta[CNT_RX_FRAMES] = 4;
-    delta[CNT_RX_DUPLICATES] = 3;
+    delta[CNT_RX_FRAMES] = 7;
+    delta[CNT_RX_DUPLICATES] = 4;
     expect_counts(delta, "duplicates");
     delta.delete();
-    // CTRL.EN written 0 clears have_last: the same frame is new again.
+    // CTRL.EN written 0 clears have_last: the same frame is new again
+    // (section 16: delivered a second time).
     reg_write(REG_CTRL, CTRL_ROUTE | CTRL_OD);
     reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE | CTRL_OD);
     wait_quiet(peer_turnaround);
-    peer_data(0, 1, payload[3]);
-    expect_answer(TYPE_ACK, 0, "DATA after disable");
+    peer_data(1, 0, payload[3]);
+    expect_answer(TYPE_ACK, 1, "DATA after disable");
     expect_delivery(payload[3], "DATA after disable");
     delta[CNT_RX_FRAMES] = 1;
     expect_counts(delta, "DATA after disable");
@@ -1459,12 +1542,15 @@ module tb_link_single
     realtime first_end;
     int unsigned delta[int];
     bytes_t payload = random_bytes(4);
+    bit seq = 1'b0;
+    bit sync = 1'b1;
     configure();
     snapshot();
     client_send(payload);
-    expect_data(0, 1, payload, "first attempt", frame);
+    // SYNC frame (SEQ 0) acknowledged, then the DATA frame (SEQ 1) unanswered.
+    expect_message(seq, sync, payload, "first attempt", frame);
     first_end = frame.end_ns;
-    expect_data(0, 1, payload, "attempt after the timeout", frame);
+    expect_data(seq, 0, payload, "attempt after the timeout", frame);
     begin
       realtime expected = first_end + real'(ack_timeout) * dut_bit_ns();
       // ACK_TIMEOUT bit periods after the release, the first slot at most
@@ -1478,13 +1564,13 @@ module tb_link_single
                     ));
       end
     end
-    peer_reply_after(frame.end_ns, TYPE_ACK, 0);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
     expect_status(0, "message after a lost ACK");
-    delta[CNT_TX_FRAMES]  = 2;
+    delta[CNT_TX_FRAMES]  = 3;
     delta[CNT_TX_RETRIES] = 1;
     delta[CNT_TX_ACKED]   = 1;
     expect_counts(delta, "lost ACK");
-    expect_reg(REG_STATUS, 32'h0000_0029, "STATUS after the message (SEQ 1, SYNC 0)", 32'h7F);
+    expect_reg(REG_STATUS, 32'h0000_0009, "STATUS after the message (SEQ 0, SYNC 0)", 32'h7F);
   endtask
 `else
   task automatic test_lost_ack();
@@ -1499,6 +1585,7 @@ module tb_link_single
     int unsigned delta[int];
     int unsigned limits[2] = '{retry_limit, 0};
     bit seq = 1'b0;
+    bit sync = 1'b1;
     /*verilator unroll_disable*/
     foreach (limits[k]) begin
       bytes_t payload = random_bytes(3);
@@ -1509,14 +1596,18 @@ module tb_link_single
       reg_write(REG_ISR, 32'hFFF);
       reg_write(REG_IRQ_ENABLE, 32'h2);
       client_send(payload);
+      // The SYNC frame (SEQ 0) is acknowledged; the DATA frame (SEQ 1) is
+      // not answered in any of its own 1 + RETRY_LIMIT attempts.
+      sync = 1'b1;
+      expect_message(seq, sync, payload, "attempt 0", frame);
       /*verilator unroll_disable*/
-      for (int attempt = 0; attempt <= retry_limit; attempt++) begin
-        expect_data(seq, 1, payload, $sformatf("attempt %0d", attempt), frame);
+      for (int attempt = 1; attempt <= retry_limit; attempt++) begin
+        expect_data(seq, 0, payload, $sformatf("attempt %0d", attempt), frame);
       end
       expect_status(CODE_NO_ACK, "unanswered message");
       expect_silence(ack_timeout + 10, "after the last attempt");
       delta[CODE_NO_ACK] = 1;
-      delta[CNT_TX_FRAMES] = 1 + retry_limit;
+      delta[CNT_TX_FRAMES] = 2 + retry_limit;
       delta[CNT_TX_RETRIES] = retry_limit;
       expect_counts(delta, "retries exhausted");
       delta.delete();
@@ -1530,11 +1621,13 @@ module tb_link_single
       seq = !seq;
       expect_reg(REG_STATUS, {25'h0, 1'b1, seq, 5'b01001}, "STATUS after NO_ACK", 32'h7F);
     end
-    // The next message carries SYNC 1 and the toggled SEQ, and is acknowledged.
+    // The next message opens with a SYNC frame with the toggled SEQ, then its
+    // DATA frame, and is acknowledged.
     begin
       bytes_t payload = random_bytes(2);
+      sync = 1'b1;
       client_send(payload);
-      expect_data(seq, 1, payload, "message after NO_ACK", frame);
+      expect_message(seq, sync, payload, "message after NO_ACK", frame);
       peer_reply_after(frame.end_ns, TYPE_ACK, seq);
       expect_status(0, "message after NO_ACK");
     end
@@ -1542,6 +1635,191 @@ module tb_link_single
 `else
   task automatic test_retries();
     fail("test retries is not built in this variant (its build file defines TB_LINK_RETRIES)");
+  endtask
+`endif
+
+`ifdef TB_LINK_SYNC_LOST_ACK
+  // Lost ACK of a SYNC frame (section 8.2), both ways. The DUT sends: its
+  // SYNC frame unanswered is repeated after ACK_TIMEOUT (an attempt of the
+  // SYNC frame's own), acknowledged, then the DATA frame goes once and the
+  // message is acknowledged once. The peer sends: its SYNC frame repeated is
+  // answered ACK again (never a duplicate), the DATA frame delivered once.
+  task automatic test_sync_lost_ack();
+    wire_frame_t frame;
+    realtime first_end;
+    int unsigned delta[int];
+    bytes_t payload = random_bytes(5);
+    bytes_t none;
+    configure();
+    snapshot();
+    reg_write(REG_ISR, 32'hFFF);
+    client_send(payload);
+    expect_data(0, 1, none, "SYNC frame, first attempt", frame);
+    first_end = frame.end_ns;
+    expect_data(0, 1, none, "SYNC frame after the timeout", frame);
+    begin
+      realtime expected = first_end + real'(ack_timeout) * dut_bit_ns();
+      if (frame.start_ns < expected - 0.05 || frame.start_ns > expected + 3.0 * period_ns() + 0.05) begin
+        timing_fail($sformatf(
+                    "SYNC frame repeated %0.2f ns after the release, expected %0.2f .. %0.2f (ACK_TIMEOUT)",
+                    frame.start_ns - first_end,
+                    expected - first_end,
+                    expected - first_end + 3.0 * period_ns()
+                    ));
+      end
+    end
+    // The SYNC frame's ACK is no message outcome: no TX_DONE yet.
+    expect_reg(REG_ISR, 32'h0, "ISR while the SYNC frame is repeated", 32'h1);
+    peer_accept(0, 1'b1, "repeated SYNC frame");
+    peer_reply_after(frame.end_ns, TYPE_ACK, 0);
+    expect_data(1, 0, payload, "DATA frame after the SYNC ACK", frame);
+    check_gap(frame.start_ns, peer_end_ns, turnaround, "DATA frame after the SYNC ACK");
+    peer_accept(1, 1'b0, "DATA frame after the SYNC ACK");
+    peer_reply_after(frame.end_ns, TYPE_ACK, 1);
+    expect_status(0, "message after a lost SYNC ACK");
+    expect_silence(ack_timeout + 10, "after the acknowledged message");
+    delta[CNT_TX_FRAMES]  = 3;
+    delta[CNT_TX_RETRIES] = 1;
+    delta[CNT_TX_ACKED]   = 1;
+    expect_counts(delta, "lost ACK of the DUT's SYNC frame");
+    delta.delete();
+    expect_reg(REG_STATUS, 32'h0000_0009, "STATUS after the message (SEQ 0, SYNC 0)", 32'h7F);
+    // The peer's SYNC frame twice, then its DATA frame.
+    payload = random_bytes(4);
+    peer_sync(1, "peer, first attempt");
+    peer_sync(1, "peer, repeated");
+    wait_quiet(peer_turnaround);
+    peer_data(0, 0, payload);
+    expect_answer(TYPE_ACK, 0, "peer DATA after the repeated SYNC frame");
+    expect_delivery(payload, "peer DATA after the repeated SYNC frame");
+    wait_cycles(20);
+    expect_no_delivery("peer message delivered once");
+    delta[CNT_RX_FRAMES] = 3;
+    expect_counts(delta, "lost ACK of the peer's SYNC frame");
+  endtask
+`else
+  task automatic test_sync_lost_ack();
+    fail(
+        "test sync_lost_ack is not built in this variant (its build file defines TB_LINK_SYNC_LOST_ACK)");
+  endtask
+`endif
+
+`ifdef TB_LINK_SYNC_RETRIES
+  // The SYNC frame's attempts used up (sections 8.2 to 8.4): 1 + RETRY_LIMIT
+  // SYNC frames unanswered, the message fails with NO_ACK and its DATA
+  // frame is never sent; SEQ toggles, SYNC stays 1, so the next message
+  // opens with a SYNC frame of the other SEQ (header 0D) and its DATA frame
+  // goes with SEQ 0.
+  task automatic test_sync_retries();
+    wire_frame_t frame;
+    int unsigned delta[int];
+    bytes_t payload = random_bytes(3);
+    bytes_t none;
+    bit seq = 1'b0;
+    bit sync = 1'b1;
+    configure();
+    snapshot();
+    reg_write(REG_ISR, 32'hFFF);
+    client_send(payload);
+    /*verilator unroll_disable*/
+    for (int attempt = 0; attempt <= retry_limit; attempt++) begin
+      expect_data(0, 1, none, $sformatf("SYNC frame, attempt %0d", attempt), frame);
+    end
+    expect_status(CODE_NO_ACK, "message whose SYNC frame is not answered");
+    expect_silence(ack_timeout + frame_bits(preamble, payload.size()) + 10,
+                   "no DATA frame after the failed SYNC frame");
+    delta[CODE_NO_ACK] = 1;
+    delta[CNT_TX_FRAMES] = 1 + retry_limit;
+    delta[CNT_TX_RETRIES] = retry_limit;
+    expect_counts(delta, "SYNC frame's attempts used up");
+    delta.delete();
+    expect_reg(REG_ISR, 32'h3, "TX_DONE and NO_ACK causes");
+    seq = 1'b1;
+    expect_reg(REG_STATUS, 32'h0000_0069, "STATUS after NO_ACK (SEQ 1, SYNC 1)", 32'h7F);
+    // The next message: SYNC frame 0D 00 (CRC 6B53), then DATA with SEQ 0.
+    payload = random_bytes(2);
+    client_send(payload);
+    expect_message(seq, sync, payload, "message after the failed SYNC frame", frame);
+    if (frame.bytes.size() != 0 && frame.bytes[0] != 8'h01) begin
+      fail($sformatf(
+           "DATA frame after the SYNC frame of SEQ 1: header %02h, expected 01", frame.bytes[0]));
+    end
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+    expect_status(0, "message after the failed SYNC frame");
+    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_ACKED]  = 1;
+    expect_counts(delta, "message after the failed SYNC frame");
+  endtask
+`else
+  task automatic test_sync_retries();
+    fail(
+        "test sync_retries is not built in this variant (its build file defines TB_LINK_SYNC_RETRIES)");
+  endtask
+`endif
+
+`ifdef TB_LINK_SYNC_PAYLOAD
+  // A good DATA frame with SYNC 1 and a payload is a FORMAT error (section
+  // 5.4): ERR_FORMAT, no answer, nothing delivered, not counted in
+  // RX_FRAMES, and the receiver's state unchanged (a repeat of the last
+  // accepted DATA frame is still a duplicate). The worked example of
+  // section 5.6 (header 01, CRC 0x1915) is taken as a new DATA frame.
+  task automatic test_sync_payload();
+    int unsigned delta[int];
+    // Typed in from section 5.6.
+    bytes_t example = '{8'h01, 8'h03, 8'h41, 8'h42, 8'h43, 8'h19, 8'h15};
+    bytes_t abc = '{8'h41, 8'h42, 8'h43};
+    bytes_t sync_frame = '{8'h09, 8'h00, 8'hA7, 8'h97};
+    bytes_t none;
+    configure();
+    snapshot();
+    if (build_frame(header_byte(TYPE_DATA, 0, 0), abc) != example) begin
+      fail("bench frame of section 5.6 differs from the worked example");
+    end
+    if (build_frame(header_byte(TYPE_DATA, 0, 1), none) != sync_frame) begin
+      fail("bench SYNC frame of SEQ 0 differs from section 5.6 (09 00, CRC A797)");
+    end
+    // Before any SYNC frame, after the peer's SYNC frame, and after a DATA
+    // frame; SEQ 0 and 1; lengths 1 and MAX_PAYLOAD.
+    /*verilator unroll_disable*/
+    for (int k = 0; k < 4; k++) begin
+      bytes_t payload = random_bytes(k % 2 == 0 ? 1 : MAX_PAYLOAD);
+      string  what = $sformatf("SYNC 1 with %0d payload bytes, SEQ %0d", payload.size(), k / 2);
+      if (k == 2) begin
+        peer_sync(1, "opening");
+        delta[CNT_RX_FRAMES] = 1;
+        expect_counts(delta, "SYNC frame");
+        delta.delete();
+        wait_quiet(peer_turnaround);
+        peer_frame(example);
+        expect_answer(TYPE_ACK, 0, "worked example of section 5.6");
+        expect_delivery(abc, "worked example of section 5.6");
+        delta[CNT_RX_FRAMES] = 1;
+        expect_counts(delta, "worked example");
+        delta.delete();
+      end
+      wait_quiet(peer_turnaround);
+      peer_data(k / 2, 1'b1, payload);
+      expect_silence(turnaround + 30, what);
+      wait_cycles(20);
+      expect_no_delivery(what);
+      delta[CODE_FORMAT] = 1;
+      expect_counts(delta, what);
+      delta.delete();
+    end
+    // The worked example again: still a duplicate (the FORMAT frames changed
+    // nothing), answered ACK, not delivered.
+    wait_quiet(peer_turnaround);
+    peer_frame(example);
+    expect_answer(TYPE_ACK, 0, "worked example repeated");
+    wait_cycles(20);
+    expect_no_delivery("worked example repeated");
+    delta[CNT_RX_DUPLICATES] = 1;
+    expect_counts(delta, "worked example repeated");
+  endtask
+`else
+  task automatic test_sync_payload();
+    fail(
+        "test sync_payload is not built in this variant (its build file defines TB_LINK_SYNC_PAYLOAD)");
   endtask
 `endif
 
@@ -1575,8 +1853,15 @@ module tb_link_single
       real expected;
       peer_ratio = ratios[i];
       set_peer_timing();
+      // The peer's first frame is its SYNC frame (section 8.2): with +short
+      // the length-0 frame at the first ratio is that SYNC frame, else a
+      // SYNC frame goes before the first DATA frame with a payload.
+      if (i == 0 && !short_run) begin
+        peer_sync(seq, "autobaud");
+        seq = !seq;
+      end
       wait_quiet(peer_turnaround);
-      peer_data(seq, i == 0, payload);
+      peer_data(seq, short_run && i == 0, payload);
       expect_answer(TYPE_ACK, seq, $sformatf(
                     "BIT_CYCLES %0d, peer clock x %0.2f", bit_cycles, ratios[i]));
       if (short_run) begin
@@ -1602,11 +1887,13 @@ module tb_link_single
     if (!short_run) begin
       wire_frame_t frame;
       bytes_t payload = random_bytes(2);
+      bit dut_seq = 1'b0;
+      bit dut_sync = 1'b1;
       peer_ratio = 1.0;
       set_peer_timing();
       client_send(payload);
-      expect_data(0, 1, payload, "DUT message", frame);
-      peer_reply_after(frame.end_ns, TYPE_ACK, 0);
+      expect_message(dut_seq, dut_sync, payload, "DUT message", frame);
+      peer_reply_after(frame.end_ns, TYPE_ACK, dut_seq);
       expect_status(0, "DUT message");
     end
   endtask
@@ -1627,6 +1914,9 @@ module tb_link_single
     void'($value$plusargs("step=%d", step_pct));
     peer_bit_cycles = bit_cycles;
     configure();
+    peer_sync(seq, "offset");
+    seq  = !seq;
+    sync = 1'b0;
     /*verilator unroll_disable*/
     for (int step = -10; step <= 10; step += step_pct) begin
       bytes_t payload = random_bytes(6);
@@ -1663,6 +1953,13 @@ module tb_link_single
     enc_open_drain = 1'b0;  // push-pull: no rise delay on the edges
     set_peer_timing();
     snapshot();
+    // The peer's SYNC frame first (section 8.2).
+    peer_sync(seq, "boundaries");
+    delta[CNT_RX_FRAMES] = 1;
+    expect_counts(delta, "SYNC frame");
+    delta.delete();
+    seq = !seq;
+    sync = 1'b0;
     half = bit_cycles / 2;  // h in DUT cycles, the peer on the same clock
     data_slot = 2 * peer_preamble + 6;
     // 1. HALF/FULL at a boundary edge: payload 0xFF, the edge between payload
@@ -1795,6 +2092,13 @@ module tb_link_single
     peer_bit_cycles = 64;
     configure();
     snapshot();
+    // The peer's SYNC frame first (section 8.2).
+    peer_sync(seq, "glitch");
+    delta[CNT_RX_FRAMES] = 1;
+    expect_counts(delta, "SYNC frame");
+    delta.delete();
+    seq  = !seq;
+    sync = 1'b0;
     /*verilator unroll_disable*/
     for (int k = 0; k < 8; k++) begin
       bytes_t payload = random_bytes(4);
@@ -1893,10 +2197,11 @@ module tb_link_single
       expect_counts(delta, "frame cut with the line held low");
       delta.delete();
     end
-    // The next whole frame is taken.
+    // The next whole frames are taken: the peer's SYNC frame, its DATA.
+    peer_sync(0, "frame after the cuts");
     wait_quiet(peer_turnaround);
-    peer_data(0, 1, '{8'hC3});
-    expect_answer(TYPE_ACK, 0, "frame after the cuts");
+    peer_data(1, 0, '{8'hC3});
+    expect_answer(TYPE_ACK, 1, "frame after the cuts");
     expect_delivery('{8'hC3}, "frame after the cuts");
   endtask
 `else
@@ -1914,6 +2219,8 @@ module tb_link_single
     wire_frame_t frame;
     realtime start;
     bit [15:0] lfsr = ROLE == 0 ? SEED_HEAD : SEED_ARM;
+    bit seq = 1'b0;
+    bit sync = 1'b1;
     configure();
     snapshot();
     // Stuck low while idle: one STUCK_LOW event at STUCK_LIMIT bit periods.
@@ -1935,19 +2242,23 @@ module tb_link_single
     line_stuck = STUCK_NONE;
     wait_cycles(10);
     expect_reg(REG_STATUS, 32'h08, "STATUS after the line came back", 32'h18);
-    // SEQ toggled by the failure, SYNC set.
+    // SEQ toggled by the failure, SYNC still set: SYNC frame with SEQ 1,
+    // then the DATA frame with SEQ 0.
+    seq = 1'b1;
     payload = random_bytes(3);
     client_send(payload);
-    expect_data(1, 1, payload, "message after the line came back", frame);
-    peer_reply_after(frame.end_ns, TYPE_ACK, 1);
+    expect_message(seq, sync, payload, "message after the line came back", frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
     expect_status(0, "message after the line came back");
+    seq = !seq;
     delta[CODE_STUCK_LOW] = 1;
-    delta[CNT_TX_FRAMES]  = 1;
-    delta[CNT_TX_ACKED]   = 1;
+    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_ACKED] = 1;
     expect_counts(delta, "stuck low while idle");
     delta.delete();
-    // Stuck low in the middle of the DUT's frame: collision, then the
-    // STUCK_LOW event fails the message.
+    // Stuck low in the middle of the DUT's frame (a DATA frame, SYNC 0):
+    // collision, then the STUCK_LOW event fails the message; SEQ toggles,
+    // SYNC is set.
     payload = random_bytes(8);
     client_send(payload);
     wait (link_oe === 1'b1);
@@ -1966,7 +2277,7 @@ module tb_link_single
     delta.delete();
     // Stuck low during a frame from the peer: VIOLATION, then STUCK_LOW.
     fork
-      peer_data(0, 1, random_bytes(MAX_PAYLOAD < 10 ? MAX_PAYLOAD : 10));
+      peer_data(0, 0, random_bytes(MAX_PAYLOAD < 10 ? MAX_PAYLOAD : 10));
       begin
         wait_ns(real'(peer_preamble + 20) * dut_bit_ns());
         line_stuck = STUCK_LOW;
@@ -1981,7 +2292,9 @@ module tb_link_single
     expect_counts(delta, "stuck low under a peer frame");
     delta.delete();
     // Stuck high: every attempt collides at its first slot; 1 + RETRY_LIMIT
-    // attempts spaced by TURNAROUND + BACKOFF bit periods; COLLISION.
+    // attempts spaced by TURNAROUND + BACKOFF bit periods; COLLISION. The
+    // message opens with its SYNC frame (SYNC set by the STUCK_LOW failure),
+    // whose attempts are used up, so its DATA frame is never sent.
     line_stuck = STUCK_HIGH;
     oe_rise_q.delete();
     oe_fall_q.delete();
@@ -2044,10 +2357,24 @@ module tb_link_single
     int unsigned delta[int];
     wire_frame_t frame;
     bit dut_seq = 1'b0;
+    bit dut_sync = 1'b1;
     bit peer_seq = 1'b0;
     bit [15:0] lfsr = ROLE == 0 ? SEED_HEAD : SEED_ARM;
     int unsigned offsets[3] = '{bit_cycles / 2 - 3, bit_cycles / 2 + 2, bit_cycles / 2 + 8};
     configure();
+    // Both ends open their sequences first (section 8.2): the peer's SYNC
+    // frame, then a message of the DUT with its SYNC frame; the collisions
+    // below are on DATA frames with SYNC 0.
+    peer_sync(peer_seq, "collision");
+    peer_seq = !peer_seq;
+    begin
+      bytes_t first = random_bytes(2);
+      client_send(first);
+      expect_message(dut_seq, dut_sync, first, "DUT message before the collisions", frame);
+      peer_reply_after(frame.end_ns, TYPE_ACK, dut_seq);
+      expect_status(0, "DUT message before the collisions");
+      dut_seq = !dut_seq;
+    end
     snapshot();
     /*verilator unroll_disable*/
     foreach (offsets[k]) begin
@@ -2062,7 +2389,7 @@ module tb_link_single
       dut_start = $realtime;
       wait_cycles(offsets[k]);
       #(0.3);
-      peer_data(peer_seq, k == 0, theirs);
+      peer_data(peer_seq, 1'b0, theirs);
       if (oe_fall_q.size() == 0 || oe_fall_q[oe_fall_q.size()-1] < dut_start
           || oe_fall_q[oe_fall_q.size()-1] - dut_start > real'(bit_cycles + 2) * period_ns()) begin
         fail($sformatf("%s: the DUT did not stop in its first released half-bit", what));
@@ -2071,7 +2398,7 @@ module tb_link_single
       expect_delivery(theirs, what);
       lfsr = lfsr_step(lfsr);
       backoff = backoff_bits(lfsr, 1, ROLE);
-      expect_data(dut_seq, k == 0, mine, {what, ": DUT frame after the back-off"}, frame);
+      expect_data(dut_seq, 1'b0, mine, {what, ": DUT frame after the back-off"}, frame);
       begin
         realtime expected = answer_frame.end_ns + real'(turnaround + backoff) * dut_bit_ns()
             + real'(3 + filter) * period_ns();
@@ -2119,10 +2446,12 @@ module tb_link_single
     cli_ready_mode = READY_NEVER;
     /*verilator unroll_disable*/
     foreach (payload[i]) payload[i] = random_bytes(3 + i);
+    // The peer's SYNC frame (SEQ 1) first: no buffer used.
+    peer_sync(1, "overflow");
     /*verilator unroll_disable*/
     for (int i = 0; i < 2; i++) begin
       wait_quiet(peer_turnaround);
-      peer_data(i, i == 0, payload[i]);
+      peer_data(i, 1'b0, payload[i]);
       expect_answer(TYPE_ACK, i, $sformatf("frame %0d into a free buffer", i));
     end
     expect_reg(REG_STATUS, 32'h200, "two frames buffered", 32'h300);
@@ -2136,7 +2465,7 @@ module tb_link_single
     peer_data(1, 0, payload[2]);
     expect_answer(TYPE_NAK, 1, "repeated third frame, buffers still full");
     delta[CODE_RX_OVERFLOW] = 2;
-    delta[CNT_RX_FRAMES] = 3;
+    delta[CNT_RX_FRAMES] = 4;
     expect_counts(delta, "overflow");
     delta.delete();
     // Hold for a long time: the buffered frames stay offered.
@@ -2171,7 +2500,7 @@ module tb_link_single
     for (int k = 0; k < 3; k++) begin
       payload = random_bytes(MAX_PAYLOAD < 10 ? MAX_PAYLOAD : 10);
       fork
-        peer_data(0, 1, payload);
+        peer_data(0, 0, payload);
         begin
           wait_ns(real'(peer_preamble + 8 + 20 * k) * dut_bit_ns() + real'(rand_below(100)) * 0.37);
           apply_reset(3);
@@ -2201,22 +2530,112 @@ module tb_link_single
       if (cli_done_count != done_before) fail("status strobe for a message cut by reset");
       drop_frames();
       configure();
-      // SEQ 0 and SYNC 1 again after reset.
+      // SEQ 0 and SYNC 1 again after reset: SYNC frame, then DATA SEQ 1.
       payload = random_bytes(2);
       client_send(payload);
-      expect_data(0, 1, payload, "message after reset", frame);
-      peer_reply_after(frame.end_ns, TYPE_ACK, 0);
+      begin
+        bit seq;
+        bit sync;
+        seq  = 1'b0;
+        sync = 1'b1;
+        expect_message(seq, sync, payload, "message after reset", frame);
+        peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+      end
       expect_status(0, "message after reset");
     end
-    // Receive after all of it.
+    // Receive after all of it: the peer's SYNC frame, then its DATA frame.
+    peer_sync(1, "frame after the resets");
     wait_quiet(peer_turnaround);
-    peer_data(1, 1, '{8'h77, 8'h88});
-    expect_answer(TYPE_ACK, 1, "frame after the resets");
+    peer_data(0, 0, '{8'h77, 8'h88});
+    expect_answer(TYPE_ACK, 0, "frame after the resets");
     expect_delivery('{8'h77, 8'h88}, "frame after the resets");
   endtask
 `else
   task automatic test_reset();
     fail("test reset is not built in this variant (its build file defines TB_LINK_RESET)");
+  endtask
+`endif
+
+`ifdef TB_LINK_RESET_SENDER
+  // Reset of the sender after its peer accepted a message (section 8.2, the
+  // pattern of link_pair/reset_sync): the next message is delivered, not
+  // dropped as a duplicate. The DUT as sender: message A (SYNC frame SEQ 0,
+  // DATA SEQ 1) accepted by the peer, the DUT reset; message B opens with
+  // the SYNC frame of SEQ 0, which clears the peer's have_last, and its DATA
+  // frame with SEQ 1 is new at the peer (the bench's receiver state of
+  // section 8.2 checks it). The peer as sender: its message with SEQ 1
+  // accepted by the DUT, then the peer starts again from SEQ 0 with a SYNC
+  // frame; its DATA frame with SEQ 1 is delivered.
+  task automatic test_reset_sender();
+    wire_frame_t frame;
+    int unsigned delta[int];
+    bytes_t payload;
+    bit seq;
+    bit sync;
+    /*verilator unroll_disable*/
+    for (int k = 0; k < 2; k++) begin
+      configure();
+      seq = 1'b0;
+      sync = 1'b1;
+      payload = random_bytes(3 + k);
+      client_send(payload);
+      expect_message(seq, sync, payload, $sformatf("message %0d before the reset", k), frame);
+      peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+      expect_status(0, $sformatf("message %0d before the reset", k));
+      wait_quiet(turnaround + 4);
+      // k = 0: reset while idle; k = 1: the next message's DATA frame (SEQ 0,
+      // no SYNC frame after an acknowledged message) cut by the reset.
+      if (k == 1) begin
+        client_send(random_bytes(2));
+        wait (link_oe === 1'b1);
+        wait_ns(real'(preamble + 5) * dut_bit_ns());
+      end
+      apply_reset(3);
+      // The bench decoder ends a cut frame once the line is idle.
+      wait_quiet(turnaround + 8);
+      drop_frames();
+      configure();
+      snapshot();
+      seq = 1'b0;
+      sync = 1'b1;
+      payload = random_bytes(2 + k);
+      client_send(payload);
+      expect_message(seq, sync, payload, $sformatf("message %0d after the reset", k), frame);
+      if (seq !== 1'b1) fail("model: DATA frame after the reset expected with SEQ 1");
+      peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+      expect_status(0, $sformatf("message %0d after the reset", k));
+      delta[CNT_TX_FRAMES] = 2;
+      delta[CNT_TX_ACKED]  = 1;
+      expect_counts(delta, $sformatf("message %0d after the reset", k));
+      delta.delete();
+    end
+    // The peer as sender, restarted after a message the DUT accepted.
+    /*verilator unroll_disable*/
+    for (int k = 0; k < 2; k++) begin
+      bytes_t first = random_bytes(4);
+      bytes_t second = random_bytes(5);
+      snapshot();
+      peer_sync(0, "peer before its restart");
+      wait_quiet(peer_turnaround);
+      peer_data(1, 0, first);
+      expect_answer(TYPE_ACK, 1, "peer message before its restart");
+      expect_delivery(first, "peer message before its restart");
+      peer_sync(0, "peer after its restart");
+      wait_quiet(peer_turnaround);
+      peer_data(1, 0, second);
+      expect_answer(TYPE_ACK, 1, "peer message after its restart");
+      expect_delivery(second, "peer message after its restart");
+      wait_cycles(20);
+      expect_no_delivery("peer messages");
+      delta[CNT_RX_FRAMES] = 4;
+      expect_counts(delta, "peer restarted");
+      delta.delete();
+    end
+  endtask
+`else
+  task automatic test_reset_sender();
+    fail(
+        "test reset_sender is not built in this variant (its build file defines TB_LINK_RESET_SENDER)");
   endtask
 `endif
 
@@ -2227,13 +2646,15 @@ module tb_link_single
     int unsigned delta[int];
     bytes_t payload;
     wire_frame_t frame;
+    bit seq = 1'b0;
+    bit sync = 1'b1;
     configure();
     snapshot();
-    // Two messages to move SEQ.
+    // Two messages to move SEQ (the first with its SYNC frame).
     payload = random_bytes(2);
     client_send(payload);
-    expect_data(0, 1, payload, "message before disable", frame);
-    peer_reply_after(frame.end_ns, TYPE_ACK, 0);
+    expect_message(seq, sync, payload, "message before disable", frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
     expect_status(0, "message before disable");
     payload = random_bytes(MAX_PAYLOAD < 20 ? MAX_PAYLOAD : 20);
     client_send(payload);
@@ -2253,11 +2674,11 @@ module tb_link_single
     // dropped at disable.
     wait_quiet(peer_turnaround);
     drop_frames();
-    peer_data(0, 1, random_bytes(3));
+    peer_data(0, 0, random_bytes(3));
     expect_silence(turnaround + 30, "frame while disabled");
     reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE | CTRL_OD);
     fork
-      peer_data(1, 1, random_bytes(MAX_PAYLOAD < 10 ? MAX_PAYLOAD : 10));
+      peer_data(1, 0, random_bytes(MAX_PAYLOAD < 10 ? MAX_PAYLOAD : 10));
       begin
         wait_ns(real'(peer_preamble + 30) * dut_bit_ns());
         reg_write(REG_CTRL, CTRL_ROUTE | CTRL_OD);
@@ -2267,15 +2688,17 @@ module tb_link_single
     wait_cycles(20);
     expect_no_delivery("disabled frames");
     delta[CODE_DISABLED] = 2;
-    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_FRAMES] = 3;
     delta[CNT_TX_ACKED]  = 1;
     expect_counts(delta, "disable");
-    // Enabled again: the next message goes with SEQ 0, SYNC 1.
+    // Enabled again: the next message opens with the SYNC frame of SEQ 0.
     reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE | CTRL_OD);
     payload = random_bytes(4);
     client_send(payload);
-    expect_data(0, 1, payload, "message after disable", frame);
-    peer_reply_after(frame.end_ns, TYPE_ACK, 0);
+    seq  = 1'b0;
+    sync = 1'b1;
+    expect_message(seq, sync, payload, "message after disable", frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
     expect_status(0, "message after disable");
   endtask
 `else
@@ -2292,10 +2715,14 @@ module tb_link_single
     configure();
     reg_write(REG_ISR, 32'hFFF);
     reg_write(REG_IRQ_ENABLE, 32'h800);
-    // RX_FRAME.
+    // RX_FRAME: not raised by the peer's SYNC frame (nothing delivered),
+    // raised by its DATA frame.
+    peer_sync(0, "frame for RX_FRAME");
+    wait_cycles(5);
+    if (irq !== 1'b0) fail("irq raised by a SYNC frame");
     wait_quiet(peer_turnaround);
-    peer_data(0, 1, payload);
-    expect_answer(TYPE_ACK, 0, "frame for RX_FRAME");
+    peer_data(1, 0, payload);
+    expect_answer(TYPE_ACK, 1, "frame for RX_FRAME");
     if (irq !== 1'b1) fail("irq not raised by RX_FRAME");
     expect_reg(REG_ISR, 32'h800, "ISR RX_FRAME");
     reg_write(REG_IRQ_ENABLE, 32'h0);
@@ -2311,20 +2738,26 @@ module tb_link_single
     // TX_DONE and CRC and VIOLATION with their enables.
     reg_write(REG_IRQ_ENABLE, 32'h1);
     client_send(payload);
-    expect_data(0, 1, payload, "message for TX_DONE", frame);
-    if (irq !== 1'b0) fail("irq before TX_DONE");
-    peer_reply_after(frame.end_ns, TYPE_ACK, 0);
+    begin
+      bit seq = 1'b0;
+      bit sync = 1'b1;
+      // The SYNC frame's ACK ends no message: no TX_DONE before the DATA
+      // frame's ACK.
+      expect_message(seq, sync, payload, "message for TX_DONE", frame);
+      if (irq !== 1'b0) fail("irq before TX_DONE");
+      peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+    end
     expect_status(0, "message for TX_DONE");
     @(posedge clk);
     if (irq !== 1'b1) fail("irq not raised by TX_DONE");
     reg_write(REG_ISR, 32'h1);
     reg_write(REG_IRQ_ENABLE, 32'h80);
     begin
-      bytes_t bad = build_frame(header_byte(TYPE_DATA, 1, 0), random_bytes(2));
+      bytes_t bad = build_frame(header_byte(TYPE_DATA, 0, 0), random_bytes(2));
       bad[2] ^= 8'h04;
       wait_quiet(peer_turnaround);
       peer_frame(bad);
-      expect_answer(TYPE_NAK, 1, "bad-CRC frame for the CRC cause");
+      expect_answer(TYPE_NAK, 0, "bad-CRC frame for the CRC cause");
     end
     if (irq !== 1'b1) fail("irq not raised by CRC");
     expect_reg(REG_ISR, 32'h80, "ISR CRC", 32'hFFF);
@@ -2354,17 +2787,22 @@ module tb_link_single
     foreach (settings[k]) begin
       wire_frame_t frame;
       bytes_t payload = random_bytes(3);
+      bit seq;
+      bit sync;
       bit_cycles = settings[k];
       peer_bit_cycles = settings[k];
+      seq = 1'b0;
+      sync = 1'b1;
       configure();
       client_send(payload);
-      expect_data(0, 1, payload, $sformatf("message at BIT_CYCLES %0d after a change", bit_cycles),
-                  frame);
-      peer_reply_after(frame.end_ns, TYPE_ACK, 0);
+      expect_message(seq, sync, payload, $sformatf(
+                     "message at BIT_CYCLES %0d after a change", bit_cycles), frame);
+      peer_reply_after(frame.end_ns, TYPE_ACK, seq);
       expect_status(0, $sformatf("message at BIT_CYCLES %0d", bit_cycles));
+      peer_sync(0, $sformatf("answer at BIT_CYCLES %0d after a change", bit_cycles));
       wait_quiet(peer_turnaround);
-      peer_data(0, 1, payload);
-      expect_answer(TYPE_ACK, 0, $sformatf("answer at BIT_CYCLES %0d after a change", bit_cycles));
+      peer_data(1, 0, payload);
+      expect_answer(TYPE_ACK, 1, $sformatf("answer at BIT_CYCLES %0d after a change", bit_cycles));
       expect_delivery(payload, $sformatf("frame at BIT_CYCLES %0d", bit_cycles));
     end
   endtask
@@ -2379,15 +2817,18 @@ module tb_link_single
   task automatic test_push_pull();
     wire_frame_t frame;
     bytes_t payload = random_bytes(MAX_PAYLOAD < 9 ? MAX_PAYLOAD : 9);
+    bit seq = 1'b0;
+    bit sync = 1'b1;
     od_mode = 1'b0;
     configure();
     client_send(payload);
-    expect_data(0, 1, payload, "push-pull message", frame);
-    peer_reply_after(frame.end_ns, TYPE_ACK, 0);
+    expect_message(seq, sync, payload, "push-pull message", frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
     expect_status(0, "push-pull message");
+    peer_sync(0, "push-pull answer");
     wait_quiet(peer_turnaround);
-    peer_data(0, 1, payload);
-    expect_answer(TYPE_ACK, 0, "push-pull answer");
+    peer_data(1, 0, payload);
+    expect_answer(TYPE_ACK, 1, "push-pull answer");
     expect_delivery(payload, "push-pull received");
   endtask
 `else
@@ -2425,6 +2866,10 @@ module tb_link_single
       "duplicates": test_duplicates();
       "lost_ack": test_lost_ack();
       "retries": test_retries();
+      "sync_lost_ack": test_sync_lost_ack();
+      "sync_retries": test_sync_retries();
+      "sync_payload": test_sync_payload();
+      "reset_sender": test_reset_sender();
       "autobaud": test_autobaud();
       "offset": test_offset();
       "boundaries": test_boundaries();
