@@ -366,12 +366,24 @@ counter ``k`` (reset 0); at every edge::
 
 A new level of ``s`` passes once it has held for FILTER + 1 consecutive
 cycles; a pulse of FILTER cycles or fewer is removed when it stands apart
-from the line's edges. A pulse that touches an edge is not removed but moves
-that edge by up to its width (it delays the edge, or advances it), as with
-any filter; section 7.5 counts it in the margin. FILTER is a register, 0
-to 15 (0: no filtering, one cycle of delay). Both edge directions are delayed
-alike, so edge intervals are preserved; the total delay wire to ``f`` is
-``3 + FILTER`` cycles. An *edge* is a cycle in which ``f`` has a new value.
+from the line's edges. A pulse next to an edge is not removed; it moves that
+edge:
+
+* a pulse of w cycles of the new level that runs into the edge advances it
+  by w cycles;
+* a pulse of w cycles of the old level that begins j cycles after the edge
+  (j from 0 to FILTER) restarts the count: the edge is delayed by j + w
+  cycles, up to FILTER + w. The first j cycles of the new level are lost
+  with the pulse.
+
+A glitch on the wire, however short, that the synchronizer's first flop
+samples is a pulse of at least one cycle of ``s``: a glitch in the first
+FILTER cycles after an edge delays that edge by up to FILTER + 1 cycles,
+whatever its width under one cycle. Section 7.5 counts it in the margin.
+FILTER is a register, 0 to 15 (0: no filtering, one cycle of delay). Both
+edge directions are delayed alike, so edge intervals are preserved; the
+total delay wire to ``f`` is ``3 + FILTER`` cycles. An *edge* is a cycle in
+which ``f`` has a new value.
 
 7.2 Edge intervals and classes
 ------------------------------
@@ -471,16 +483,34 @@ seen through synchronizer and filter varies by one more cycle either way
 * Hunt: ``H / r`` lies within 0.91 H .. 1.11 H; the hunt window
   0.75 H .. 1.25 H leaves about 0.14 H for sampling and rise time, which at
   the smallest half-bit (H = 8 cycles, BIT_CYCLES = 16) is one cycle.
-* Margin budget at the highest rate (h = 8 cycles, 0.5 h = 4 cycles): each
-  interval can be off by one cycle of sampling (plus one where the
-  synchronizer's first flop resolves late), by the rise time where it ends
-  on a rising edge, and by the width of a glitch that touches one of its two
-  edges. With a 2 ns rise (0.8 cycle at 400 MHz) and a glitch of one cycle
-  beside a rising edge the sum reaches 3 to 3.5 cycles, close to the class
-  boundary: at clk/16 glitches that touch edges must stay well under one
-  cycle, or the bit rate lower (at BIT_CYCLES 40 the boundary is 10 cycles
-  away). The thresholds are rounded down (``floor``), so an interval up to one
-  cycle short of the midpoint between two classes goes to the longer one.
+* Margin budget at the highest rate (BIT_CYCLES 16: h = 8 sender cycles,
+  8 / r receiver cycles; a class boundary lies 0.5 h = 4 / r cycles from a
+  nominal interval, 3.6 to 4.2 cycles for r from 1.1 to 0.95). On its long
+  side an interval can lose: under one cycle of sampling (plus one where the
+  synchronizer's first flop resolves late); up to 7/8 cycle because the
+  thresholds are rounded down (``floor``: an interval up to one cycle short
+  of the midpoint between two classes goes to the longer one); up to 5/8
+  cycle by the sampling error of S (under one cycle over four intervals,
+  taken 5/8 times in t5); the rise time where it ends on a rising edge; and
+  up to FILTER + 1 cycles where a glitch falls in the first FILTER cycles
+  after its closing edge (section 7.1). Without glitches the sum is
+  2.5 cycles plus the rise time: with a 1 ns rise (0.4 cycle at 400 MHz)
+  2.9 cycles, inside the 3.6 cycles of r = 1.1, so the 10 % holds at clk/16.
+* Documented limit, glitches next to edges: the sum above with a glitch is
+  ``3.5 + t_rise + FILTER`` cycles (t_rise in cycles), 4.9 cycles at FILTER
+  1 and a 1 ns rise, more than the 3.6 to 4.2 cycles available at clk/16. So
+  at BIT_CYCLES 16 and FILTER 1 or more, a glitch in the first FILTER cycles
+  after an edge can end a frame with VIOLATION, whatever its width under
+  FILTER cycles, once the clocks differ (the two-node bench shows it at 5 %
+  with glitches of FILTER cycles less 0.4 ns; a larger FILTER makes it
+  worse, FILTER 0 lets every sampled glitch through as an edge). The frame
+  is answered NAK or not at all and the sender repeats it; the CRC rejects a
+  frame decoded wrong. Decoding stays immune to glitches of up to FILTER
+  cycles next to
+  edges when ``0.5 x H1 / r >= 3.5 + t_rise + FILTER``, that is
+  ``H1 >= 2 r (3.5 + t_rise + FILTER)``: at r = 1.1 and a 1 ns rise,
+  BIT_CYCLES 22 or more at FILTER 1, 26 or more at FILTER 2 (at BIT_CYCLES
+  40 the boundary is 10 cycles away).
 * Lock: S/4 is the sender's half-bit in receiver cycles, so r drops out of
   the decision: HALF, FULL and LONG are judged at plus or minus 0.5 h around
   h, 2h and 3h. Each interval is measured from the previous edge
