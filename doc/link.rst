@@ -212,10 +212,11 @@ last 2   CRC        CRC-16 of section 5.5, high byte first
 =======  =========  =============================================================
 
 Every byte goes MSB first (bit 7 first). ACK and NAK frames have length 0,
-SYNC = 0, and the SEQ of the DATA frame they answer. A frame whose CRC is good
+SYNC = 0, and the SEQ of the DATA frame they answer. A DATA frame with SYNC 1
+is a *SYNC frame* (section 8.2) and has length 0. A frame whose CRC is good
 but whose TYPE is 0, whose reserved header bits are not 0, whose SYNC is 1 in
-an ACK or NAK, or which is an ACK or NAK with a length other than 0, is a
-FORMAT error (section 9) and is ignored.
+an ACK or NAK, or which is an ACK, a NAK or a SYNC frame with a length other
+than 0, is a FORMAT error (section 9) and is ignored.
 
 5.5 CRC
 -------
@@ -240,21 +241,21 @@ values below were computed with it.
 5.6 Worked example
 ------------------
 
-A DATA frame, SEQ 0, SYNC 1, payload ``"ABC"``:
+A DATA frame, SEQ 0, SYNC 0, payload ``"ABC"``:
 
 ==========  ========================================================
 field       bytes (hex)
 ==========  ========================================================
-header      09 (TYPE 1, SEQ 0, SYNC 1)
+header      01 (TYPE 1, SEQ 0, SYNC 0)
 length      03
 payload     41 42 43
-CRC         ``crc_hqx(bytes.fromhex("0903414243"), 0xFFFF)`` = 0x1B38:
-            1B 38
+CRC         ``crc_hqx(bytes.fromhex("0103414243"), 0xFFFF)`` = 0x1915:
+            19 15
 ==========  ========================================================
 
 Bits on the wire after the delimiter (56 bits, left first)::
 
-  00001001 00000011 01000001 01000010 01000011 00011011 00111000
+  00000001 00000011 01000001 01000010 01000011 00011001 00010101
 
 Further values of ``binascii.crc_hqx(data, 0xFFFF)``:
 
@@ -265,6 +266,8 @@ ACK, SEQ 0                    02 00           0x7B6D
 ACK, SEQ 1                    06 00           0xB7A9
 NAK, SEQ 1                    07 00           0x8498
 DATA, SEQ 0, SYNC 0, empty    01 00           0x2E3E
+SYNC frame, SEQ 0             09 00           0xA797
+SYNC frame, SEQ 1             0D 00           0x6B53
 check string "123456789"      (9 bytes)       0x29B1
 ============================  ==============  =======
 
@@ -541,28 +544,41 @@ All link timers count whole bit periods of the node's own BIT_CYCLES, with
 8.2 Sequence bits
 -----------------
 
-Sender: a sequence bit SEQ (reset 0) and a SYNC flag (reset 1). Every attempt
-of a message carries the same SEQ and SYNC. When a message ends, SEQ toggles
-whatever the outcome; SYNC becomes 0 after an acknowledged message and 1
-after a failed one (NO_ACK, COLLISION, STUCK_LOW; also after DISABLED, which
-resets SEQ to 0 and SYNC to 1).
+Sender: a sequence bit SEQ (reset 0) and a SYNC flag (reset 1). While SYNC
+is 1, a message begins with a *SYNC frame*: a DATA frame with SYNC 1, length
+0 and the current SEQ, sent under the rules of section 8.3 with attempts of
+its own. When the SYNC frame is acknowledged, SEQ toggles, SYNC becomes 0 and
+the message's DATA frame follows (its attempts counted afresh, BACKOFF 0 for
+the first). When the SYNC frame's attempts are used up the message fails with
+their outcome (section 8.4) and its DATA frame is never sent. Every attempt
+of a message's DATA frame carries the same SEQ and SYNC 0. When a message
+ends, SEQ toggles whatever the outcome; SYNC becomes 0 after an acknowledged
+message and 1 after a failed one (NO_ACK, COLLISION, STUCK_LOW; also after
+DISABLED, which resets SEQ to 0 and SYNC to 1).
 
-Receiver: ``have_last`` (reset 0), ``last_seq`` and ``last_sync`` of the last
-accepted DATA frame. A good DATA frame is a *duplicate* when::
+Receiver: ``have_last`` (reset 0) and ``last_seq`` of the last accepted DATA
+frame with SYNC 0. A good SYNC frame is never a duplicate: it is accepted
+(answered ACK, nothing delivered) and clears ``have_last``. A good DATA frame
+with SYNC 0 is a *duplicate* when ``have_last and SEQ == last_seq``; accepting
+it sets ``have_last = 1, last_seq = SEQ``. CTRL.EN written 0 clears
+``have_last``.
 
-  SYNC = 0:  have_last and SEQ == last_seq
-  SYNC = 1:  have_last and last_sync and SEQ == last_seq
-
-Accepting a frame sets ``have_last = 1, last_seq = SEQ, last_sync = SYNC``.
-SYNC lets the receiver take the message after a failed one as new whether or
-not it had received the failed one (section 16 states the one pattern this
-cannot resolve). CTRL.EN written 0 clears ``have_last``.
+Between a reset, disable or failure and the acknowledgement of its SYNC frame
+a sender puts nothing on the line but copies of that SYNC frame, which carry
+nothing to deliver; after it the receiver takes the first DATA frame as new
+whatever its SEQ, and the alternating SEQ tells repeats from new messages
+until the next failure. So a message is delivered at most once, and an
+acknowledged one exactly once, whatever failed before it and whether or not
+the peer received a failed message; the receiver's own reset is the one
+exception (section 16).
 
 8.3 Sending a DATA frame
 ------------------------
 
 A message (from the client stream or the host's TX_CTRL.SEND) is sent as one
-DATA frame, in up to ``1 + RETRY_LIMIT`` attempts. An attempt starts when all
+DATA frame, after a SYNC frame while the sender's SYNC flag is 1 (section
+8.2); each of the two frames is sent in up to ``1 + RETRY_LIMIT`` attempts.
+An attempt starts when all
 of these hold in a cycle: no ACK/NAK is pending (section 8.5), the
 transmitter is idle, the receiver is not active, the filtered line is high,
 and ``idle >= TURNAROUND + BACKOFF`` (BACKOFF is 0 for a message's first
@@ -572,9 +588,10 @@ after a collision). The first slot begins at most three cycles later. An attempt
 ==============================================  ================================
 event                                           then
 ==============================================  ================================
-complete good ACK with the message's SEQ,       message acknowledged: status 0
-while waiting (after the frame)
-complete good NAK with the message's SEQ        attempt failed (NAK)
+complete good ACK with the frame's SEQ,         DATA frame: message acknowledged,
+while waiting (after the frame)                 status 0; SYNC frame: the DATA
+                                                frame follows (section 8.2)
+complete good NAK with the frame's SEQ          attempt failed (NAK)
 ACK timeout                                     attempt failed (timeout)
 collision while sending                         attempt failed (collision),
                                                 back-off drawn
@@ -582,9 +599,10 @@ collision while sending                         attempt failed (collision),
 
 An ACK or NAK with the other SEQ, or outside the wait, is ignored. After a
 failed attempt the next one follows under the start rule above; when the
-attempts are used up the message fails: COLLISION if the last attempt
-collided, else NO_ACK. ERR_NO_ACK counts such messages, TX_FRAMES every
-attempt that started, TX_RETRIES every attempt after the first, TX_ACKED every
+attempts of the SYNC frame or of the DATA frame are used up the message
+fails: COLLISION if the last attempt collided, else NO_ACK. ERR_NO_ACK counts
+such messages, TX_FRAMES every attempt that started (of SYNC frames too),
+TX_RETRIES every attempt after the first of its frame, TX_ACKED every
 acknowledged message.
 
 8.4 Message outcomes
@@ -594,8 +612,10 @@ acknowledged message.
 outcome                 code  when
 ======================  ====  ===================================================
 acknowledged            0     section 8.3
-NO_ACK                  1     attempts used up, the last by NAK or timeout
-COLLISION               2     attempts used up, the last by collision
+NO_ACK                  1     attempts of the SYNC or DATA frame used up, the
+                              last by NAK or timeout
+COLLISION               2     attempts of the SYNC or DATA frame used up, the
+                              last by collision
 STUCK_LOW               3     the line became stuck low (section 9.2) while the
                               message was in flight; a frame being sent stops
 LENGTH                  4     client message over MAX_PAYLOAD bytes (section 4);
@@ -620,6 +640,8 @@ bad CRC, received TYPE = DATA          NAK (SEQ as  ERR_CRC
                                        received)
 bad CRC, other TYPE                    none         ERR_CRC
 good CRC, FORMAT error (section 5.4)   none         ERR_FORMAT
+SYNC frame (section 8.2)               ACK          RX_FRAMES (accepted, nothing
+                                                    delivered; clears have_last)
 DATA, duplicate                        ACK          RX_DUPLICATES
 DATA, new, length 0                    ACK          RX_FRAMES (accepted, nothing
                                                     delivered)
@@ -663,7 +685,9 @@ With ``T`` = TURNAROUND, a message of ``n`` bytes takes, from its first slot
 to its acknowledgement, ``(P + 3 + 8(4 + n)) + T + (P + 3 + 32)`` bit periods
 plus a few cycles of input delay, and the next message starts ``T`` bit
 periods after the ACK's last bit: the frames follow each other with only the
-turnaround gap between them. ACK_TIMEOUT must exceed ``1.1 x (T + 8)`` plus
+turnaround gap between them. The first message after a reset, a disable or a
+failure takes one exchange more, its SYNC frame and the ACK
+(``2 (P + 3 + 32) + 2 T`` bit periods), before its DATA frame. ACK_TIMEOUT must exceed ``1.1 x (T + 8)`` plus
 the input delay so that an answer from a peer on a clock 10 % slower begins
 (the receiver is active from its eighth preamble half-bit on) before the
 timeout; the reset value 64 leaves room for T up to 48.
@@ -1013,11 +1037,15 @@ cycle. "In cycle c+k" means visible k cycles after the input's cycle c. AW is
 * The peer's MAX_PAYLOAD may differ; a frame longer than this node's
   MAX_PAYLOAD is a LENGTH error here, not answered, and fails at the sender
   with NO_ACK.
-* Sequence bits (section 8.2): a message is taken for a duplicate (answered
-  ACK, not delivered) in one pattern only: its predecessor failed and never
-  reached the peer, and the message before that was a SYNC message that the
-  peer accepted (two failed messages within three). A client that gets a
-  failure should treat the exchange as lost (``puf_auth`` ends its session).
+* Sequence bits (section 8.2): a message is never taken for a duplicate of
+  an earlier one, after a failure or a reset of the sender alike; the SYNC
+  frame costs one more exchange for the first message after each reset,
+  disable or failure. The receiver's reset (or its CTRL.EN written 0) clears
+  ``have_last``: a DATA frame that it had accepted before and whose ACK was
+  lost, repeated by the sender after that reset, is delivered a second time.
+  A failed message may or may not have reached the peer; a client that gets
+  a failure should treat the exchange as lost (``puf_auth`` ends its
+  session).
 * Starvation: both ends use the same idle rule; under a stream from one end
   the other's DATA frame competes after each ACK and wins or backs off by the
   collision rule.
