@@ -536,10 +536,15 @@ All link timers count whole bit periods of the node's own BIT_CYCLES, with
   filtered edge and is held at 0 while the node's transmitter is busy. When a
   frame completes (section 7.4) it restarts with a first period of
   ``BIT_CYCLES + H2`` cycles, so it counts from the end of the frame's last
-  bit rather than from its middle edge.
+  bit rather than from its middle edge. The edge's cycle (for a complete
+  frame, the cycle of its last middle edge) is the first cycle counted, and
+  after the node's own frame the release cycle is: ``idle >= n`` first holds
+  ``n x BIT_CYCLES`` cycles after the edge's cycle (``n x BIT_CYCLES + H2``
+  after the last middle edge's), or after the release.
 * **ACK timer**: bit periods since the node's own DATA frame ended (the line
-  released). An ACK timeout is ``ACK timer >= ACK_TIMEOUT`` in a cycle in
-  which the receiver is not active: a frame that has begun may finish.
+  released), the release cycle the first counted. An ACK timeout is
+  ``ACK timer >= ACK_TIMEOUT`` in a cycle in which the receiver is not
+  active: a frame that has begun may finish.
 
 8.2 Sequence bits
 -----------------

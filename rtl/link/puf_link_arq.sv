@@ -42,6 +42,19 @@ module puf_link_arq
   localparam logic [LINK_CYC_W-1:0] CYC_ONE = 16'd1;
   localparam logic [LINK_CYC_W-1:0] CYC_MAX = 16'hFFFF;
   localparam logic [2:0] COLL_WINDOW_MAX = 3'd4;
+  // The idle and ACK timers run one cycle ahead of the counts they stand
+  // for, so that their registered compares rise in the cycle in which the
+  // count reaches the threshold. Cycles already counted when a restart is
+  // seen, one of them the lead:
+  // - an edge: its own cycle is the first of the new idle stretch;
+  // - a complete frame: reported one cycle after its last middle edge,
+  //   whose cycle is the first of the last half-bit;
+  // - the own frame: held while the transmitter is busy, the release cycle
+  //   is the first counted (the ACK timer likewise).
+  localparam logic [LINK_CYC_W-1:0] IDLE_EDGE_CYC = 16'd2;
+  localparam logic [LINK_CYC_W-1:0] IDLE_DONE_CYC = 16'd3;
+  localparam logic [LINK_CYC_W-1:0] IDLE_BUSY_CYC = 16'd1;
+  localparam logic [LINK_CYC_W-1:0] ACK_START_CYC = 16'd2;
   localparam logic [15:0] LFSR_SEED = (ROLE == 0) ? LINK_LFSR_SEED_HEAD : LINK_LFSR_SEED_ARM;
   localparam logic ROLE_BIT = (ROLE != 0);
 
@@ -51,6 +64,15 @@ module puf_link_arq
     SND_SEND = 2'd2,
     SND_ACK  = 2'd3
   } arq_snd_state_e;
+
+  // Which idle threshold the wait for the next attempt uses: TURNAROUND for
+  // a message's first attempt, TURNAROUND + ROLE after a NAK or an ACK
+  // timeout, TURNAROUND + the drawn BACKOFF after a collision.
+  typedef enum logic [1:0] {
+    WAIT_FIRST = 2'd0,
+    WAIT_ROLE  = 2'd1,
+    WAIT_DRAW  = 2'd2
+  } arq_wait_kind_e;
 
   arq_snd_state_e                   arq_state_q;
   arq_snd_state_e                   arq_state_d;
@@ -64,6 +86,8 @@ module puf_link_arq
   logic           [            2:0] arq_coll_cnt_d;
   logic           [            4:0] arq_backoff_q;
   logic           [            4:0] arq_backoff_d;
+  arq_wait_kind_e                   arq_wait_kind_q;
+  arq_wait_kind_e                   arq_wait_kind_d;
   logic           [           15:0] arq_lfsr_q;
   logic           [           15:0] arq_lfsr_d;
   logic                             arq_resp_pending_q;
@@ -83,11 +107,15 @@ module puf_link_arq
   logic           [ LINK_CYC_W-1:0] arq_idle_bits_q;
   logic                             arq_idle_pre_q;
   logic                             arq_idle_restart;
+  logic           [ LINK_CYC_W-1:0] arq_idle_restart_cyc;
   logic           [ LINK_CYC_W-1:0] arq_ack_cyc_q;
   logic           [ LINK_CYC_W-1:0] arq_ack_bits_q;
   logic                             arq_ack_restart;
-  logic           [            8:0] arq_need_q;
-  logic                             arq_data_idle_ok_q;
+  logic           [            8:0] arq_need_role_q;
+  logic           [            8:0] arq_need_draw_q;
+  logic                             arq_idle_ok_role_q;
+  logic                             arq_idle_ok_draw_q;
+  logic                             arq_data_idle_ok;
   logic                             arq_resp_idle_ok_q;
   logic                             arq_ack_timeout_q;
 
@@ -131,6 +159,15 @@ module puf_link_arq
 
   // Idle timer: whole bit periods since the line was last active.
   assign arq_idle_restart = !csr_arq_en_i || line_all_edge_i || tx_all_busy_i;
+  always_comb begin
+    if (!csr_arq_en_i) begin
+      arq_idle_restart_cyc = '0;
+    end else if (tx_all_busy_i) begin
+      arq_idle_restart_cyc = IDLE_BUSY_CYC;
+    end else begin
+      arq_idle_restart_cyc = IDLE_EDGE_CYC;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,11 +175,11 @@ module puf_link_arq
       arq_idle_bits_q <= '0;
       arq_idle_pre_q  <= 1'b0;
     end else if (csr_arq_en_i && rx_arq_done_i) begin
-      arq_idle_cyc_q  <= '0;
+      arq_idle_cyc_q  <= IDLE_DONE_CYC;
       arq_idle_bits_q <= '0;
       arq_idle_pre_q  <= 1'b1;
     end else if (arq_idle_restart) begin
-      arq_idle_cyc_q  <= '0;
+      arq_idle_cyc_q  <= arq_idle_restart_cyc;
       arq_idle_bits_q <= '0;
       arq_idle_pre_q  <= 1'b0;
     end else if (arq_idle_pre_q) begin
@@ -170,7 +207,7 @@ module puf_link_arq
       arq_ack_cyc_q  <= '0;
       arq_ack_bits_q <= '0;
     end else if (arq_ack_restart) begin
-      arq_ack_cyc_q  <= '0;
+      arq_ack_cyc_q  <= ACK_START_CYC;
       arq_ack_bits_q <= '0;
     end else if (arq_ack_cyc_q == arq_bc_last_q) begin
       arq_ack_cyc_q <= '0;
@@ -183,21 +220,37 @@ module puf_link_arq
   end
 
   // Registered compares; a restart clears each flag at once, and the start
-  // decision also excludes the restart cycle itself.
+  // decision also excludes the restart cycle itself. Each threshold stays
+  // fixed while its flag is used: TURNAROUND + ROLE follows only the setting,
+  // and the drawn one settles while the idle count restarted by the
+  // collided attempt is still far below it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arq_need_q         <= '0;
-      arq_data_idle_ok_q <= 1'b0;
+      arq_need_role_q    <= '0;
+      arq_need_draw_q    <= '0;
+      arq_idle_ok_role_q <= 1'b0;
+      arq_idle_ok_draw_q <= 1'b0;
       arq_resp_idle_ok_q <= 1'b0;
       arq_ack_timeout_q  <= 1'b0;
     end else begin
-      arq_need_q <= 9'(csr_arq_turnaround_i) + 9'(arq_backoff_q);
-      arq_data_idle_ok_q <= !arq_idle_restart && !rx_arq_done_i &&
-          (arq_idle_bits_q >= LINK_CYC_W'(arq_need_q));
+      arq_need_role_q <= 9'(csr_arq_turnaround_i) + 9'(ROLE_BIT);
+      arq_need_draw_q <= 9'(csr_arq_turnaround_i) + 9'(arq_backoff_q);
+      arq_idle_ok_role_q <= !arq_idle_restart && !rx_arq_done_i &&
+          (arq_idle_bits_q >= LINK_CYC_W'(arq_need_role_q));
+      arq_idle_ok_draw_q <= !arq_idle_restart && !rx_arq_done_i &&
+          (arq_idle_bits_q >= LINK_CYC_W'(arq_need_draw_q));
       arq_resp_idle_ok_q <= !arq_idle_restart && !rx_arq_done_i &&
           (arq_idle_bits_q >= LINK_CYC_W'(csr_arq_turnaround_i));
       arq_ack_timeout_q <= !arq_ack_restart && (arq_ack_bits_q >= csr_arq_ack_timeout_i);
     end
+  end
+
+  always_comb begin
+    unique case (arq_wait_kind_q)
+      WAIT_ROLE: arq_data_idle_ok = arq_idle_ok_role_q;
+      WAIT_DRAW: arq_data_idle_ok = arq_idle_ok_draw_q;
+      default:   arq_data_idle_ok = arq_resp_idle_ok_q;
+    endcase
   end
 
   // A message is in flight from the moment the TX buffer offers it.
@@ -207,7 +260,7 @@ module puf_link_arq
   assign arq_resp_go = arq_resp_pending_q && !rx_arq_active_i && arq_can_start &&
       arq_resp_idle_ok_q;
   assign arq_data_go = (arq_state_q == SND_WAIT) && !arq_resp_pending_q && !rx_arq_active_i &&
-      arq_can_start && arq_data_idle_ok_q;
+      arq_can_start && arq_data_idle_ok;
 
   assign arq_attempts_max = 5'(csr_arq_retry_limit_i) + 5'd1;
   assign arq_attempts_left = (arq_attempts_q < arq_attempts_max);
@@ -238,6 +291,7 @@ module puf_link_arq
     arq_attempts_d     = arq_attempts_q;
     arq_coll_cnt_d     = arq_coll_cnt_q;
     arq_backoff_d      = arq_backoff_q;
+    arq_wait_kind_d    = arq_wait_kind_q;
     arq_lfsr_d         = arq_lfsr_q;
     arq_resp_pending_d = arq_resp_pending_q;
     arq_resp_hdr_d     = arq_resp_hdr_q;
@@ -262,6 +316,7 @@ module puf_link_arq
       arq_attempts_d     = '0;
       arq_coll_cnt_d     = '0;
       arq_backoff_d      = '0;
+      arq_wait_kind_d    = WAIT_FIRST;
       arq_resp_pending_d = 1'b0;
       arq_have_last_d    = 1'b0;
     end else begin
@@ -316,10 +371,11 @@ module puf_link_arq
         unique case (arq_state_q)
           SND_IDLE: begin
             if (txb_arq_ready_i && !arq_done_q) begin
-              arq_state_d    = SND_WAIT;
-              arq_attempts_d = '0;
-              arq_coll_cnt_d = '0;
-              arq_backoff_d  = '0;
+              arq_state_d     = SND_WAIT;
+              arq_attempts_d  = '0;
+              arq_coll_cnt_d  = '0;
+              arq_backoff_d   = '0;
+              arq_wait_kind_d = WAIT_FIRST;
             end
           end
           SND_WAIT: begin
@@ -334,9 +390,10 @@ module puf_link_arq
             if (tx_arq_done_i) begin
               arq_state_d = SND_ACK;
             end else if (tx_arq_collision_i) begin
-              arq_lfsr_d     = arq_lfsr_step;
-              arq_coll_cnt_d = arq_coll_next;
-              arq_backoff_d  = {arq_lfsr_step[3:0] & arq_coll_mask, ROLE_BIT};
+              arq_lfsr_d      = arq_lfsr_step;
+              arq_coll_cnt_d  = arq_coll_next;
+              arq_backoff_d   = {arq_lfsr_step[3:0] & arq_coll_mask, ROLE_BIT};
+              arq_wait_kind_d = WAIT_DRAW;
               if (arq_attempts_left) begin
                 arq_state_d = SND_WAIT;
               end else begin
@@ -358,7 +415,8 @@ module puf_link_arq
                          (!rx_arq_done_i && arq_ack_timeout_q && !rx_arq_active_i)) begin
               // ARM repeats one bit period later than HEAD, so two ends that
               // sent the same frame at once and both timed out fall apart.
-              arq_backoff_d = {4'b0000, ROLE_BIT};
+              arq_backoff_d   = {4'b0000, ROLE_BIT};
+              arq_wait_kind_d = WAIT_ROLE;
               if (arq_attempts_left) begin
                 arq_state_d = SND_WAIT;
               end else begin
@@ -390,6 +448,7 @@ module puf_link_arq
       arq_attempts_q     <= '0;
       arq_coll_cnt_q     <= '0;
       arq_backoff_q      <= '0;
+      arq_wait_kind_q    <= WAIT_FIRST;
       arq_lfsr_q         <= LFSR_SEED;
       arq_resp_pending_q <= 1'b0;
       arq_resp_hdr_q     <= '0;
@@ -408,6 +467,7 @@ module puf_link_arq
       arq_attempts_q     <= arq_attempts_d;
       arq_coll_cnt_q     <= arq_coll_cnt_d;
       arq_backoff_q      <= arq_backoff_d;
+      arq_wait_kind_q    <= arq_wait_kind_d;
       arq_lfsr_q         <= arq_lfsr_d;
       arq_resp_pending_q <= arq_resp_pending_d;
       arq_resp_hdr_q     <= arq_resp_hdr_d;

@@ -1,25 +1,34 @@
 // Bound checker of puf_link_arq: frame starts only with the transmitter idle,
 // one-cycle outcome pulses with a TX outcome code, commits only for a claimed
-// buffer (specification section 8).
+// buffer, link timers that stay inside one bit period whatever cycle they
+// restart with (specification section 8).
 module puf_link_arq_chk
   import puf_link_pkg::*;
 (
-    input logic          clk_i,
-    input logic          rst_ni,
-    input logic          tx_all_busy_i,
-    input logic          rxb_arq_claimed_i,
-    input logic          arq_tx_start_o,
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           csr_arq_en_i,
+    input logic                           tx_all_busy_i,
+    input logic                           rxb_arq_claimed_i,
+    input logic                           arq_tx_start_o,
     // A checker reads only the fields its properties need.
     /* verilator lint_off UNUSEDSIGNAL */
-    input link_hdr_t     arq_tx_hdr_o,
+    input link_hdr_t                      arq_tx_hdr_o,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic          arq_rxb_commit_o,
-    input logic          arq_txb_done_o,
-    input link_err_e     arq_txb_status_o,
+    input logic                           arq_rxb_commit_o,
+    input logic                           arq_txb_done_o,
+    input link_err_e                      arq_txb_status_o,
     // A checker reads only the fields its properties need.
     /* verilator lint_off UNUSEDSIGNAL */
-    input link_arq_evt_t arq_csr_evt_o
+    input link_arq_evt_t                  arq_csr_evt_o,
     /* verilator lint_on UNUSEDSIGNAL */
+    // Internal timers of the unit, connected by name through the bind.
+    input logic          [LINK_CYC_W-1:0] arq_bc_last_q,
+    input logic          [LINK_CYC_W-1:0] arq_h2_last_q,
+    input logic          [LINK_CYC_W-1:0] arq_idle_cyc_q,
+    input logic                           arq_idle_pre_q,
+    input logic          [LINK_CYC_W-1:0] arq_ack_cyc_q,
+    input logic          [           1:0] arq_wait_kind_q
 );
 
   // The assertions' disable condition reads the asynchronous reset, which the
@@ -46,6 +55,29 @@ module puf_link_arq_chk
   a_accept_not_dup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(arq_csr_evt_o.rx_accept && arq_csr_evt_o.rx_dup));
+
+  // The idle and ACK timers restart a few cycles into their first period
+  // (the cycles already passed when the restart is seen); they must never
+  // run past a period's last cycle, in the first H2 part or in whole bits.
+  // The settings change only while disabled, where both timers are held.
+  a_idle_pre_in_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_arq_en_i && $past(
+      csr_arq_en_i
+  ) && arq_idle_pre_q |-> (arq_idle_cyc_q <= arq_h2_last_q))
+  else $error("puf_link_arq_chk: idle timer past the first H2 part");
+  a_idle_in_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_arq_en_i && $past(
+      csr_arq_en_i
+  ) |-> (arq_idle_cyc_q <= arq_bc_last_q))
+  else $error("puf_link_arq_chk: idle timer past a bit period");
+  a_ack_in_period :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_arq_en_i && $past(
+      csr_arq_en_i
+  ) |-> (arq_ack_cyc_q <= arq_bc_last_q))
+  else $error("puf_link_arq_chk: ACK timer past a bit period");
+  a_wait_kind_legal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arq_wait_kind_q != 2'd3)
+  else $error("puf_link_arq_chk: unknown kind of wait for an attempt");
 
   /* verilator lint_on SYNCASYNCNET */
 
