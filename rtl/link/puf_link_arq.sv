@@ -1,7 +1,7 @@
-// puf_link link layer: stop-and-wait sender (attempts, ACK timeout, retries,
-// collision back-off), responder (ACK/NAK after the turnaround gap),
-// duplicate detection by sequence bit and SYNC, and the idle timer that gates
-// every frame start (specification sections 6.4 and 8).
+// puf_link link layer: stop-and-wait sender (SYNC frame after a reset or a
+// failure, attempts, ACK timeout, retries, collision back-off), responder
+// (ACK/NAK after the turnaround gap), duplicate detection by sequence bit,
+// and the idle timer that gates every frame start (sections 6.4 and 8).
 module puf_link_arq
   import puf_link_pkg::*;
 #(
@@ -98,8 +98,6 @@ module puf_link_arq
   logic                             arq_have_last_d;
   logic                             arq_last_seq_q;
   logic                             arq_last_seq_d;
-  logic                             arq_last_sync_q;
-  logic                             arq_last_sync_d;
 
   logic           [ LINK_CYC_W-1:0] arq_bc_last_q;
   logic           [ LINK_CYC_W-1:0] arq_h2_last_q;
@@ -130,6 +128,8 @@ module puf_link_arq
   logic           [            3:0] arq_coll_mask;
   logic                             arq_rx_is_data;
   logic                             arq_rx_dup;
+  logic                             arq_rx_ack_us;
+  logic                             arq_rx_nak_us;
   logic                             arq_rx_for_us;
 
   logic                             arq_start_q;
@@ -280,9 +280,14 @@ module puf_link_arq
 
   // Received frame classification (specification section 8.5).
   assign arq_rx_is_data = (rx_arq_info_i.hdr.ftype == LINK_TYPE_DATA);
-  assign arq_rx_dup = arq_have_last_q && (rx_arq_info_i.hdr.seq == arq_last_seq_q) &&
-      (!rx_arq_info_i.hdr.sync || arq_last_sync_q);
+  // A SYNC frame restarts the sequence and is never a duplicate.
+  assign arq_rx_dup = arq_have_last_q && !rx_arq_info_i.hdr.sync &&
+      (rx_arq_info_i.hdr.seq == arq_last_seq_q);
   assign arq_rx_for_us = (arq_state_q == SND_ACK) && (rx_arq_info_i.hdr.seq == arq_seq_q);
+  assign arq_rx_ack_us = rx_arq_done_i && rx_arq_info_i.crc_ok && rx_arq_info_i.format_ok &&
+      arq_rx_for_us && (rx_arq_info_i.hdr.ftype == LINK_TYPE_ACK);
+  assign arq_rx_nak_us = rx_arq_done_i && rx_arq_info_i.crc_ok && rx_arq_info_i.format_ok &&
+      arq_rx_for_us && (rx_arq_info_i.hdr.ftype == LINK_TYPE_NAK);
 
   always_comb begin
     arq_state_d        = arq_state_q;
@@ -297,7 +302,6 @@ module puf_link_arq
     arq_resp_hdr_d     = arq_resp_hdr_q;
     arq_have_last_d    = arq_have_last_q;
     arq_last_seq_d     = arq_last_seq_q;
-    arq_last_sync_d    = arq_last_sync_q;
     arq_commit_d       = 1'b0;
     arq_done_d         = 1'b0;
     arq_status_d       = arq_status_q;
@@ -340,9 +344,10 @@ module puf_link_arq
             arq_resp_hdr_d.ftype = LINK_TYPE_NAK;
             arq_evt_d.overflow   = 1'b1;
           end else begin
-            arq_have_last_d     = 1'b1;
+            // A SYNC frame (length 0 by the format rule) forgets the last
+            // sequence bit: the next DATA frame is new whatever its SEQ.
+            arq_have_last_d     = !rx_arq_info_i.hdr.sync;
             arq_last_seq_d      = rx_arq_info_i.hdr.seq;
-            arq_last_sync_d     = rx_arq_info_i.hdr.sync;
             arq_evt_d.rx_accept = 1'b1;
             if (rx_arq_info_i.length != '0) begin
               arq_commit_d       = 1'b1;
@@ -404,14 +409,22 @@ module puf_link_arq
             end
           end
           SND_ACK: begin
-            if (rx_arq_done_i && rx_arq_info_i.crc_ok && rx_arq_info_i.format_ok &&
-                arq_rx_for_us && (rx_arq_info_i.hdr.ftype == LINK_TYPE_ACK)) begin
+            if (arq_rx_ack_us && arq_sync_q) begin
+              // The SYNC frame is acknowledged: the message's DATA frame
+              // follows with the next SEQ and SYNC 0, its attempts afresh.
+              arq_state_d     = SND_WAIT;
+              arq_seq_d       = !arq_seq_q;
+              arq_sync_d      = 1'b0;
+              arq_attempts_d  = '0;
+              arq_coll_cnt_d  = '0;
+              arq_backoff_d   = '0;
+              arq_wait_kind_d = WAIT_FIRST;
+            end else if (arq_rx_ack_us) begin
               arq_state_d        = SND_IDLE;
               arq_done_d         = 1'b1;
               arq_status_d       = LINK_OK;
               arq_evt_d.tx_acked = 1'b1;
-            end else if ((rx_arq_done_i && rx_arq_info_i.crc_ok && rx_arq_info_i.format_ok &&
-                          arq_rx_for_us && (rx_arq_info_i.hdr.ftype == LINK_TYPE_NAK)) ||
+            end else if (arq_rx_nak_us ||
                          (!rx_arq_done_i && arq_ack_timeout_q && !rx_arq_active_i)) begin
               // ARM repeats one bit period later than HEAD, so two ends that
               // sent the same frame at once and both timed out fall apart.
@@ -431,8 +444,8 @@ module puf_link_arq
         endcase
       end
 
-      // Every message end moves the sequence bit on; SYNC marks the message
-      // after a failure.
+      // Every message end moves the sequence bit on; SYNC makes the next
+      // message begin with a SYNC frame after a failure.
       if (arq_done_d) begin
         arq_seq_d  = !arq_seq_q;
         arq_sync_d = (arq_status_d != LINK_OK);
@@ -454,7 +467,6 @@ module puf_link_arq
       arq_resp_hdr_q     <= '0;
       arq_have_last_q    <= 1'b0;
       arq_last_seq_q     <= 1'b0;
-      arq_last_sync_q    <= 1'b0;
       arq_commit_q       <= 1'b0;
       arq_commit_len_q   <= '0;
       arq_done_q         <= 1'b0;
@@ -473,7 +485,6 @@ module puf_link_arq
       arq_resp_hdr_q     <= arq_resp_hdr_d;
       arq_have_last_q    <= arq_have_last_d;
       arq_last_seq_q     <= arq_last_seq_d;
-      arq_last_sync_q    <= arq_last_sync_d;
       arq_commit_q       <= arq_commit_d;
       arq_commit_len_q   <= arq_commit_d ? rx_arq_info_i.length : arq_commit_len_q;
       arq_done_q         <= arq_done_d;
@@ -494,11 +505,13 @@ module puf_link_arq
         arq_start_hdr_q <= arq_resp_hdr_q;
         arq_start_len_q <= '0;
       end else if (arq_data_go) begin
+        // While SYNC is set the frame is the message's SYNC frame: no
+        // payload.
         arq_start_hdr_q       <= '0;
         arq_start_hdr_q.ftype <= LINK_TYPE_DATA;
         arq_start_hdr_q.seq   <= arq_seq_q;
         arq_start_hdr_q.sync  <= arq_sync_q;
-        arq_start_len_q       <= txb_arq_len_i;
+        arq_start_len_q       <= arq_sync_q ? '0 : txb_arq_len_i;
       end
     end
   end

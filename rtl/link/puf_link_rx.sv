@@ -236,9 +236,10 @@ module puf_link_rx
   assign rx_is_last = (rx_byte_idx_q >= BYTE_IDX_TRAILER) && (rx_byte_idx_q == rx_last_idx_q);
 
   // A good-CRC frame must have a known type and zero reserved bits; an ACK or
-  // NAK carries no payload and no SYNC.
+  // NAK carries no payload and no SYNC, a SYNC frame (DATA, SYNC 1) no payload.
   assign rx_format_ok  = (rx_hdr_q.ftype != 2'd0) && (rx_hdr_q.reserved == '0) &&
-      ((rx_hdr_q.ftype == LINK_TYPE_DATA) || ((rx_len_q == '0) && !rx_hdr_q.sync));
+      (rx_hdr_q.sync ? ((rx_hdr_q.ftype == LINK_TYPE_DATA) && (rx_len_q == '0)) :
+                       ((rx_hdr_q.ftype == LINK_TYPE_DATA) || (rx_len_q == '0)));
 
   assign rx_delim_done = (rx_state_q == RX_D1) && line_all_edge_i && (rx_class == CLS_LONG) &&
       line_all_level_i;

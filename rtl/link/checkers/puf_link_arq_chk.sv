@@ -5,30 +5,33 @@
 module puf_link_arq_chk
   import puf_link_pkg::*;
 (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           csr_arq_en_i,
-    input logic                           tx_all_busy_i,
-    input logic                           rxb_arq_claimed_i,
-    input logic                           arq_tx_start_o,
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            csr_arq_en_i,
+    input logic                            tx_all_busy_i,
+    input logic                            rxb_arq_claimed_i,
+    input logic                            arq_tx_start_o,
     // A checker reads only the fields its properties need.
     /* verilator lint_off UNUSEDSIGNAL */
-    input link_hdr_t                      arq_tx_hdr_o,
+    input link_hdr_t                       arq_tx_hdr_o,
+    input link_rx_info_t                   rx_arq_info_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                           arq_rxb_commit_o,
-    input logic                           arq_txb_done_o,
-    input link_err_e                      arq_txb_status_o,
+    input logic          [LINK_BYTE_W-1:0] arq_tx_len_o,
+    input logic                            arq_csr_sync_o,
+    input logic                            arq_rxb_commit_o,
+    input logic                            arq_txb_done_o,
+    input link_err_e                       arq_txb_status_o,
     // A checker reads only the fields its properties need.
     /* verilator lint_off UNUSEDSIGNAL */
-    input link_arq_evt_t                  arq_csr_evt_o,
+    input link_arq_evt_t                   arq_csr_evt_o,
     /* verilator lint_on UNUSEDSIGNAL */
     // Internal timers of the unit, connected by name through the bind.
-    input logic          [LINK_CYC_W-1:0] arq_bc_last_q,
-    input logic          [LINK_CYC_W-1:0] arq_h2_last_q,
-    input logic          [LINK_CYC_W-1:0] arq_idle_cyc_q,
-    input logic                           arq_idle_pre_q,
-    input logic          [LINK_CYC_W-1:0] arq_ack_cyc_q,
-    input logic          [           1:0] arq_wait_kind_q
+    input logic          [ LINK_CYC_W-1:0] arq_bc_last_q,
+    input logic          [ LINK_CYC_W-1:0] arq_h2_last_q,
+    input logic          [ LINK_CYC_W-1:0] arq_idle_cyc_q,
+    input logic                            arq_idle_pre_q,
+    input logic          [ LINK_CYC_W-1:0] arq_ack_cyc_q,
+    input logic          [            1:0] arq_wait_kind_q
 );
 
   // The assertions' disable condition reads the asynchronous reset, which the
@@ -52,6 +55,25 @@ module puf_link_arq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) arq_rxb_commit_o |-> $past(
       rxb_arq_claimed_i
   ));
+  // A SYNC frame carries no payload, goes out only while the sender's SYNC
+  // flag is set, and never fills an RX buffer (section 8.2).
+  a_sync_frame_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arq_tx_start_o && (arq_tx_hdr_o.ftype == LINK_TYPE_DATA) && arq_tx_hdr_o.sync |->
+      (arq_tx_len_o == '0))
+  else $error("puf_link_arq_chk: SYNC frame started with a payload");
+  a_sync_frame_when_sync :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      arq_tx_start_o && (arq_tx_hdr_o.ftype == LINK_TYPE_DATA) |->
+      (arq_tx_hdr_o.sync == $past(
+      arq_csr_sync_o
+  )))
+  else $error("puf_link_arq_chk: DATA frame SYNC bit differs from the sender's flag");
+  a_sync_no_commit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) arq_rxb_commit_o |-> !$past(
+      rx_arq_info_i.hdr.sync
+  ))
+  else $error("puf_link_arq_chk: SYNC frame committed to an RX buffer");
   a_accept_not_dup :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(arq_csr_evt_o.rx_accept && arq_csr_evt_o.rx_dup));

@@ -33,6 +33,13 @@ module puf_link_rx_chk
       rx_arq_done_o |-> (rx_csr_evt_o.crc == !rx_arq_info_o.crc_ok));
   a_done_ends_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_arq_done_o |-> !rx_arq_active_o);
+  // A SYNC frame passes the format check only as a DATA frame without
+  // payload (sections 5.4 and 8.2).
+  a_sync_frame_format :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rx_arq_done_o && rx_arq_info_o.format_ok && rx_arq_info_o.hdr.sync |->
+      (rx_arq_info_o.hdr.ftype == LINK_TYPE_DATA) && (rx_arq_info_o.length == '0))
+  else $error("puf_link_rx_chk: SYNC frame with a payload or of another type taken");
   a_start_in_frame :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rx_all_start_o |-> rx_arq_active_o);
   a_write_in_frame :
