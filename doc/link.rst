@@ -749,9 +749,10 @@ with VIOLATION.
 --------------------
 
 16-bit, saturating, cleared with the error counters by CTRL.CLEAR:
-TX_FRAMES (DATA attempts started), TX_RETRIES (attempts after the first),
-TX_ACKED (messages acknowledged), RX_FRAMES (DATA frames accepted),
-RX_DUPLICATES (duplicate DATA frames answered). RX_BAUD holds S of the last
+TX_FRAMES (DATA attempts started, of SYNC frames too), TX_RETRIES (attempts
+after the first of their frame), TX_ACKED (messages acknowledged),
+RX_FRAMES (DATA frames accepted, SYNC frames too), RX_DUPLICATES (duplicate
+DATA frames answered). RX_BAUD holds S of the last
 lock (section 7.2; 0 after reset, not cleared by CLEAR): four times the peer's
 half-bit in this node's cycles, so ``RX_BAUD / (2 x BIT_CYCLES)`` is the ratio
 of the peer's bit period to this node's.
