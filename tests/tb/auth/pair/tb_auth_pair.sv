@@ -642,7 +642,10 @@ module tb_auth_pair
   bit check_driven = 1'b0;  // frames checked on the driven wire (noise runs)
   // A bit error stops the sender's frame too (its read-back sees a collision).
   always @(posedge u_line.invert) event_ns.push_back($realtime);
-  always @(posedge u_line.noise_invert) if (!check_driven) event_ns.push_back($realtime);
+  bit wide_noise = 1'b0;  // glitches over FILTER: frames they hit are lost and repeated
+  always @(posedge u_line.noise_invert) begin
+    if (!check_driven || wide_noise) event_ns.push_back($realtime);
+  end
 
   // Ends of the bench's own frames: both links answer one (the wire is
   // shared), so ACKs that overlap follow it.
@@ -1509,6 +1512,7 @@ module tb_auth_pair
     // whose link hears the frame too and so does not deliver it.
     if (payload_only) begin
       bit [31:0] st;
+      wait_quiet(10.0);  // M1's ACK is in: the arm's SEQ has toggled
       link_rd(ARM, REG_STATUS, st);
       frame = build_frame(header_byte(TYPE_DATA, !st[5], 1'b0), bench_bytes);
     end
@@ -1624,10 +1628,17 @@ module tb_auth_pair
     else begin
       realtime shortest = period_ns(HEAD) < period_ns(ARM) ? period_ns(HEAD) : period_ns(ARM);
       real gap_bits = 40.0;
+      real width_cycles = real'(filter) - 0.4 / shortest;
       void'($value$plusargs("noise_gap_bits=%f", gap_bits));
-      u_line.noise_width_ns = real'(filter) * shortest - 0.4;
+      // +noise_width_cycles=W: glitches of W cycles of the faster clock;
+      // by default just under FILTER cycles, so the filter removes them.
+      void'($value$plusargs("noise_width_cycles=%f", width_cycles));
+      wide_noise = width_cycles > real'(filter);
+      u_line.noise_width_ns = width_cycles * shortest;
       u_line.noise_gap_ns = gap_bits * bit_ns(HEAD);
       u_line.noise_on = 1'b1;
+      $display("glitches of %0.2f ns, one per %0.0f ns on average", u_line.noise_width_ns,
+               u_line.noise_gap_ns);
     end
     for (int i = 0; i < count; i++)
       good_session($sformatf("session %0d with %s", i, bit_errors ? "bit errors" : "glitches"));
@@ -1643,6 +1654,8 @@ module tb_auth_pair
     if (bit_errors && (errors_injected == 0 || counts[HEAD][12] + counts[ARM][12] == 0))
       fail("no bit error made a link repeat a frame");
     if (!bit_errors && u_line.glitch_count == 0) fail("no glitch");
+    if (wide_noise && counts[HEAD][12] + counts[ARM][12] == 0)
+      fail("no glitch over FILTER made a link repeat a frame");
   endtask
 
   task automatic read_counts(input int side, output counts_t counts);
@@ -1757,8 +1770,16 @@ module tb_auth_pair
     };
     int frame_bits_of[NPhases] = '{171, 0, 507, 0, 315, 0, 67};
     int other = 1 - side;
-    good_session("session before the resets");
-    for (int phase = 0; phase < NPhases; phase++) begin
+    int first_phase = 0;
+    int last_phase = NPhases - 1;
+    void'($value$plusargs("first_phase=%d", first_phase));
+    void'($value$plusargs("last_phase=%d", last_phase));
+    // A good session first, so that no reset falls in the first message of
+    // an end after its own reset; +no_warmup resets in the very first
+    // session (the pattern of link specification section 16 in which the
+    // message after a reset can be taken for a duplicate).
+    if (!$test$plusargs("no_warmup")) good_session("session before the resets");
+    for (int phase = first_phase; phase <= last_phase; phase++) begin
       string what = $sformatf("%s reset, %s", side_name(side), phase_name(phase));
       session_t s = new_session();
       int unsigned mask = side == HEAD ? head_reset_masks[phase] : arm_reset_masks[phase];
@@ -1854,12 +1875,14 @@ module tb_auth_pair
       // DATA frame, the turnaround, the ACK and the turnaround before the
       // next frame, in the head's bit periods; the last ACK ends the session.
       int unsigned lengths[4] = '{17, 57, 33, 2};
-      string rate_name = one_mbit ? "1 Mbit/s" : "clk/16";
-      string sign_name = period_ns(ARM) < period_ns(HEAD) ? "+" : "";
+      string rate_name;
+      string sign_name;
       int unsigned wire_bits = 0;
       foreach (lengths[i])
       wire_bits += frame_bits(Preamble, lengths[i]) + 2 * Turnaround + frame_bits(Preamble, 0);
       wire_bits -= Turnaround;
+      rate_name = one_mbit ? "1 Mbit/s" : "clk/16";
+      sign_name = period_ns(ARM) < period_ns(HEAD) ? "+" : "";
       foreach (e2e_ns[i]) begin
         sum += e2e_ns[i];
         if (e2e_ns[i] > worst) worst = e2e_ns[i];
