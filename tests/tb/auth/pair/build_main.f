@@ -5,6 +5,7 @@
 -CFLAGS -O0
 -f rtl/auth/puf_auth.f
 -f rtl/auth/checkers/checkers.f
+-f rtl/sha256/checkers/checkers.f
 rtl/puf_ram_1r1w.sv
 rtl/link/puf_link_pkg.sv
 rtl/link/puf_link_host_if.sv
