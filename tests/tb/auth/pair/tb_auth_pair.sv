@@ -692,9 +692,14 @@ module tb_auth_pair
       wire_injected++;
       return;
     end
-    if (disturbed(frame.start_ns, frame.end_ns, bit_time)) begin
-      wire_disturbed++;
-      return;
+    // A frame near a disturbance is excused only when it is bad; a good one
+    // is checked as any other.
+    if (source != HEAD && source != ARM || !(frame.delimiter_ok && frame.code_ok &&
+        frame.timing_ok && frame.crc_ok && frame.complete) || frame.preamble_bits != Preamble) begin
+      if (disturbed(frame.start_ns, frame.end_ns, bit_time)) begin
+        wire_disturbed++;
+        return;
+      end
     end
     if (source != HEAD && source != ARM) begin
       fail($sformatf("wire: frame of no known sender: %s", frame_to_string(frame)));
