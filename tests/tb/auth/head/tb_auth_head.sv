@@ -1,6 +1,8 @@
 // HEAD bench of puf_auth (ROLE 0): the bench plays the ARM, the link's client
 // streams, the key port and the rng stream; expected messages, MACs, session
 // keys and lockout lengths from the C reference over DPI (tests/model/auth).
+// Events (ABORT, CLEAR, reset, alarm_i, selftest_fail_i) are applied in every
+// step of a session, a refusal and a P2.
 `timescale 1ns / 1ps
 `include "tb_common.svh"
 
@@ -157,6 +159,14 @@ module tb_auth_head;
       .sk_ack_i       (sk_ack)
   );
 
+  // The sequencer's state and the HMAC engine's done strobe, read only to
+  // place an event in a given step (the one-cycle DECIDE and CMP steps) and
+  // to confirm where it acted; no expected value comes from them.
+  logic [4:0] dut_state;
+  logic       dut_mac_done;
+  assign dut_state    = u_dut.u_fsm.fsm_state_q;
+  assign dut_mac_done = u_dut.u_hmac.hmac_fsm_done_o;
+
   // ------------------------------------------------------------ link RX side
   // Messages the bench delivers to the block, one byte per transfer, held
   // until taken (link specification 4.1).
@@ -164,6 +174,7 @@ module tb_auth_head;
   bytes_t      rx_cur;
   int          rx_pos = 0;
   bit          rx_active = 1'b0;
+  int          rx_hold_at = -1;
   int unsigned rx_last_cycle = 0;
   int unsigned rx_taken = 0;
 
@@ -188,7 +199,7 @@ module tb_auth_head;
         rx_pos = 0;
         rx_active = 1'b1;
       end
-      lnk_rx_valid <= rx_active;
+      lnk_rx_valid <= rx_active && !(rx_hold_at >= 0 && rx_pos >= rx_hold_at);
       lnk_rx_data  <= rx_active ? rx_cur[rx_pos] : 8'($urandom);
       lnk_rx_last  <= rx_active && rx_pos == rx_cur.size() - 1;
     end
@@ -210,6 +221,10 @@ module tb_auth_head;
   bit                tx_hold_done = 1'b0;
   bit          [3:0] tx_status_q               [$];
   bit                tx_flight_valid_ok = 1'b0;
+  // Holds ready low once the message being offered has this many bytes.
+  int                tx_stall_at = -1;
+  bit                tx_stalled_q = 1'b0;
+  int unsigned       tx_bytes = 0;
 
   always @(posedge clk) begin : tx_sink
     if (!rst_n) begin
@@ -226,10 +241,14 @@ module tb_auth_head;
         tx_seen_valid  = 1'b1;
         tx_first_cycle = cycle;
       end
-      if (lnk_tx_valid && !lnk_tx_ready && !tx_flight_valid_ok)
+      // While ready is held low by tx_stall_at (and in the cycle after its
+      // release, ready being a flop) only a message in flight is checked.
+      if (lnk_tx_valid && (tx_stall_at >= 0 || tx_stalled_q ? tx_in_flight : !lnk_tx_ready) &&
+          !tx_flight_valid_ok)
         fail("lnk_tx_valid_o high while the previous message is in flight");
       if (lnk_tx_valid && lnk_tx_ready) begin
         tx_cur.push_back(lnk_tx_data);
+        tx_bytes++;
         if (lnk_tx_last) begin
           tx_msgs.push_back(tx_cur);
           tx_first_cycles.push_back(tx_first_cycle);
@@ -249,7 +268,9 @@ module tb_auth_head;
       end
       lnk_tx_done <= strobe;
       if (strobe) lnk_tx_status <= tx_status_q.size() != 0 ? tx_status_q.pop_front() : 4'd0;
-      lnk_tx_ready <= !tx_in_flight && !strobe;
+      lnk_tx_ready <= !tx_in_flight && !strobe &&
+          !(tx_stall_at >= 0 && tx_cur.size() >= tx_stall_at);
+      tx_stalled_q = (tx_stall_at >= 0);
     end
   end
 
@@ -305,6 +326,12 @@ module tb_auth_head;
   task automatic wb_access(input bit we, input bit [11:0] adr, input bit [31:0] data,
                            input bit [3:0] sel, output bit [31:0] rdata, output bit err);
     @(negedge clk);
+    wb_access_now(we, adr, data, sel, rdata, err);
+  endtask
+
+  // The request driven from the current falling edge.
+  task automatic wb_access_now(input bit we, input bit [11:0] adr, input bit [31:0] data,
+                               input bit [3:0] sel, output bit [31:0] rdata, output bit err);
     wb_cyc  = 1'b1;
     wb_stb  = 1'b1;
     wb_we   = we;
@@ -372,23 +399,28 @@ module tb_auth_head;
                         CodeProvDenied, 12};
   endfunction
 
+  // The counters saturate at all-ones (section 7.5).
+  function automatic int unsigned sat32_inc(input int unsigned v);
+    return v == 32'hFFFF_FFFF ? v : v + 1;
+  endfunction
+
   // Section 7.5 and 9.2 bookkeeping; returns the expected LOCK_LEFT start.
   task automatic expect_end(input int code, input bit provisioning = 1'b0);
     if (code == CodeOk) begin
-      if (provisioning) exp_prov++;
+      if (provisioning) exp_prov = sat32_inc(exp_prov);
       else begin
-        exp_ok++;
+        exp_ok = sat32_inc(exp_ok);
         exp_consec = 0;
       end
     end else begin
-      exp_fail++;
+      exp_fail = sat32_inc(exp_fail);
       if (counts(code)) begin
         int unsigned ticks;
         if (exp_consec < 255) exp_consec++;
         ticks = auth_dpi_lock_ticks(exp_consec, fail_limit, lock_base, lock_shift_max);
         if (ticks != 0) begin
-          exp_lock_left = ticks;
-          exp_lock_count++;
+          exp_lock_left  = ticks;
+          exp_lock_count = sat32_inc(exp_lock_count);
         end
       end
     end
@@ -646,7 +678,14 @@ module tb_auth_head;
   // ------------------------------------------------------------ set-up
   task automatic bench_reset();
     @(negedge clk);
+    bench_reset_now();
+  endtask
+
+  // The reset from the current falling edge.
+  task automatic bench_reset_now();
     rst_n = 1'b0;
+    rx_hold_at = -1;
+    tx_stall_at = -1;
     rx_queue.delete();
     tx_msgs.delete();
     tx_first_cycles.delete();
@@ -1188,6 +1227,447 @@ module tb_auth_head;
     end
   endtask
 
+  // ------------------------------------------------------------ phases
+  // The steps of a session, a refusal and a P2 in which an event (ABORT,
+  // CLEAR, reset, alarm_i, selftest_fail_i) is applied.
+  localparam int StIdle = 0;
+  localparam int StDecide = 1;
+  localparam int StRng = 2;
+  localparam int StTx = 3;
+  localparam int StTxWait = 4;
+  localparam int StRx = 5;
+  localparam int StMid = 7;
+  localparam int StMac = 8;
+  localparam int StCmp = 9;
+
+  localparam int PhRxM1Part = 0;
+  localparam int PhDecideM1 = 1;
+  localparam int PhRng = 2;
+  localparam int PhMid = 3;
+  localparam int PhMacTh = 4;
+  localparam int PhTxM2 = 5;
+  localparam int PhTxWaitM2 = 6;
+  localparam int PhRxM3 = 7;
+  localparam int PhRxM3Part = 8;
+  localparam int PhDecideM3 = 9;
+  localparam int PhMacTa = 10;
+  localparam int PhCmp = 11;
+  localparam int PhTxM4 = 12;
+  localparam int PhTxWaitM4 = 13;
+  localparam int PhMacSk = 14;
+  localparam int PhTxRefusal = 15;
+  localparam int PhTxWaitRefusal = 16;
+  localparam int PhTxP2 = 17;
+  localparam int PhTxWaitP2 = 18;
+  localparam int PhCount = 19;
+
+  localparam int EvAbort = 0;
+  localparam int EvClear = 1;
+  localparam int EvReset = 2;
+  localparam int EvAlarm = 3;
+  localparam int EvSelftest = 4;
+
+  function automatic string ph_name(input int ph);
+    case (ph)
+      PhRxM1Part: return "IDLE with 8 of 17 bytes of M1";
+      PhDecideM1: return "DECIDE on M1";
+      PhRng: return "RNG (two of four words)";
+      PhMid: return "MID (key load running)";
+      PhMacTh: return "MAC T_H";
+      PhTxM2: return "TX of M2 (20 of 57 bytes)";
+      PhTxWaitM2: return "TX_WAIT of M2";
+      PhRxM3: return "RX before M3";
+      PhRxM3Part: return "RX with 10 of 33 bytes of M3";
+      PhDecideM3: return "DECIDE on M3";
+      PhMacTa: return "MAC T_A'";
+      PhCmp: return "CMP";
+      PhTxM4: return "TX of RESULT(0) (1 of 2 bytes)";
+      PhTxWaitM4: return "TX_WAIT of RESULT(0)";
+      PhMacSk: return "MAC SK";
+      PhTxRefusal: return "TX of RESULT(FORMAT) (1 of 2 bytes)";
+      PhTxWaitRefusal: return "TX_WAIT of RESULT(FORMAT)";
+      PhTxP2: return "TX of P2 (10 of 41 bytes)";
+      PhTxWaitP2: return "TX_WAIT of P2";
+      default: return "?";
+    endcase
+  endfunction
+
+  function automatic int ph_state(input int ph);
+    case (ph)
+      PhRxM1Part: return StIdle;
+      PhDecideM1, PhDecideM3: return StDecide;
+      PhRng: return StRng;
+      PhMid: return StMid;
+      PhMacTh, PhMacTa, PhMacSk: return StMac;
+      PhTxM2, PhTxM4, PhTxRefusal, PhTxP2: return StTx;
+      PhTxWaitM2, PhTxWaitM4, PhTxWaitRefusal, PhTxWaitP2: return StTxWait;
+      PhRxM3, PhRxM3Part: return StRx;
+      PhCmp: return StCmp;
+      default: return StIdle;
+    endcase
+  endfunction
+
+  function automatic string ev_name(input int ev);
+    case (ev)
+      EvAbort: return "CTRL.ABORT";
+      EvClear: return "CTRL.CLEAR";
+      EvReset: return "reset";
+      EvAlarm: return "alarm_i";
+      default: return "selftest_fail_i";
+    endcase
+  endfunction
+
+  task automatic wait_state(input int st, input string what, input int unsigned limit = 20000);
+    int unsigned start = cycle;
+    @(negedge clk);
+    while (dut_state != 5'(st)) begin
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: state %0d not reached (in %0d)", what, st, dut_state));
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
+  // Waits at falling edges for the step, or (early, a CTRL write that acts
+  // one cycle after its acceptance) for the cycle before a one-cycle step.
+  task automatic wait_pre(input int ph, input bit early, input string what);
+    if (!early || !(ph_state(ph) inside {StDecide, StCmp})) begin
+      wait_state(ph_state(ph), what);
+      return;
+    end
+    if (ph == PhCmp) begin
+      wait_state(StMac, what);
+      while (!(dut_state == 5'(StMac) && dut_mac_done)) @(negedge clk);
+    end else begin
+      int unsigned start = cycle;
+      @(negedge clk);
+      while (!(lnk_rx_valid && lnk_rx_ready && lnk_rx_last) && cycle - start < 20000)
+      @(negedge clk);
+    end
+  endtask
+
+  bit [127:0] ph_ra, ph_rh;
+
+  // Runs a request into the phase; returns at the falling edge where the
+  // event is to be applied.
+  task automatic reach_phase(input int ph, input bit early);
+    string what = ph_name(ph);
+    int unsigned lat;
+    ph_ra = rand128();
+    ph_rh = rand128();
+    case (ph)
+      PhRxM1Part: begin
+        push_nonce(ph_rh);
+        rx_hold_at = 8;
+        send(msg_m1(ph_ra));
+        while (!(rx_active && rx_pos == 8)) @(negedge clk);
+        repeat (3) @(negedge clk);
+      end
+      PhDecideM1, PhMacTh: begin
+        push_nonce(ph_rh);
+        send(msg_m1(ph_ra));
+        wait_pre(ph, early, what);
+        if (ph == PhMacTh) repeat (20) @(negedge clk);
+      end
+      PhRng: begin
+        @(negedge clk);
+        rng_q.push_back(ph_rh[127:96]);
+        rng_q.push_back(ph_rh[95:64]);
+        send(msg_m1(ph_ra));
+        wait_pre(ph, early, what);
+      end
+      PhMid: begin
+        offer_head_key(rand256());
+        push_nonce(ph_rh);
+        send(msg_m1(ph_ra));
+        wait_pre(ph, early, what);
+      end
+      PhTxM2, PhTxWaitM2: begin
+        @(negedge clk);
+        if (ph == PhTxM2) tx_stall_at = 20;
+        else tx_hold_done = 1'b1;
+        push_nonce(ph_rh);
+        send(msg_m1(ph_ra));
+        wait_pre(ph, early, what);
+        if (ph == PhTxM2) while (tx_cur.size() != 20) @(negedge clk);
+      end
+      PhTxRefusal, PhTxWaitRefusal, PhTxP2, PhTxWaitP2: begin
+        bit p2 = (ph == PhTxP2 || ph == PhTxWaitP2);
+        @(negedge clk);
+        if (ph == PhTxRefusal) tx_stall_at = 1;
+        else if (ph == PhTxP2) tx_stall_at = 10;
+        else tx_hold_done = 1'b1;
+        provision_en = p2;
+        send(p2 ? {TProvReq} : {TChal});
+        wait_pre(ph, early, what);
+        if (tx_stall_at > 0) while (tx_cur.size() != tx_stall_at) @(negedge clk);
+      end
+      default: begin
+        // Phases after M2.
+        begin_session(ph_ra, ph_rh, what, lat);
+        wait_tx_strobe();
+        if (ph == PhRxM3) begin
+          wait_pre(ph, early, what);
+          repeat (5) @(negedge clk);
+          return;
+        end
+        if (ph == PhRxM3Part) rx_hold_at = 10;
+        if (ph == PhTxM4) tx_stall_at = 1;
+        if (ph == PhTxWaitM4) tx_hold_done = 1'b1;
+        send(msg_m3(mac_of(8'hD2, ph_rh, ph_ra, head_id, head_key)));
+        case (ph)
+          PhRxM3Part: begin
+            while (!(rx_active && rx_pos == 10)) @(negedge clk);
+            repeat (3) @(negedge clk);
+          end
+          PhMacTa: begin
+            wait_pre(ph, early, what);
+            repeat (20) @(negedge clk);
+          end
+          PhTxM4: begin
+            wait_pre(ph, early, what);
+            while (tx_cur.size() != 1) @(negedge clk);
+          end
+          PhMacSk: begin
+            int unsigned first;
+            expect_tx(msg_m4(CodeOk), {what, ": M4"}, first);
+            wait_pre(ph, early, what);
+            repeat (20) @(negedge clk);
+          end
+          default: wait_pre(ph, early, what);
+        endcase
+      end
+    endcase
+  endtask
+
+  task automatic apply_event(input int ev, output int act_state);
+    bit [31:0] rdata;
+    bit err;
+    case (ev)
+      EvAbort, EvClear: begin
+        wb_access_now(1'b1, AdrCtrl, ev == EvAbort ? 32'h8 : 32'h10, 4'hF, rdata, err);
+        act_state = dut_state;
+        if (err) fail("ERR on the CTRL write");
+      end
+      EvReset: begin
+        act_state = dut_state;
+        bench_reset_now();
+      end
+      default: begin
+        act_state = dut_state;
+        if (ev == EvAlarm) alarm = 1'b1;
+        else selftest_fail = 1'b1;
+        repeat (3) @(negedge clk);
+        alarm = 1'b0;
+        selftest_fail = 1'b0;
+      end
+    endcase
+  endtask
+
+  // The event in every phase. ABORT, CLEAR, alarm_i, selftest_fail_i end a
+  // session with their code and no further message (section 7.4), but a
+  // refusal being sent is finished under an alarm (section 7.2) and a
+  // request in DECIDE answers the alarm with its own refusal; an alarm while
+  // M1 is arriving in IDLE zeroizes K, so M1 is refused with NOKEY. Reset:
+  // every register at its reset value. Then a good session.
+  task automatic test_phases(input int ev);
+    bit early = (ev == EvAbort || ev == EvClear);
+    bit pin = (ev == EvAlarm || ev == EvSelftest);
+    int ev_code = ev == EvAlarm ? CodeAlarm : ev == EvSelftest ? CodeSelftest : CodeAbort;
+    enable_head();
+    set_lock_cfg(200, 6, 256);
+    load_head_key(rand256());
+    for (int ph = 0; ph < PhCount; ph++) begin
+      string what = $sformatf("%s in %s", ev_name(ev), ph_name(ph));
+      int act, code;
+      int unsigned bytes, first;
+      bit has_msg = 1'b0;
+      bit keep_key = (ev == EvAbort);
+      bytes_t want;
+      // ABORT and CLEAR act outside IDLE only.
+      if (early && ph == PhRxM1Part) continue;
+      code = ev_code;
+      if (pin && ph == PhRxM1Part) code = CodeNokey;
+      if (pin && (ph == PhTxRefusal || ph == PhTxWaitRefusal)) code = CodeFormat;
+      has_msg = pin && (ph == PhRxM1Part || ph == PhDecideM1 || ph == PhTxRefusal ||
+                        ph == PhTxWaitRefusal);
+      want = msg_m4(code);
+      reach_phase(ph, early);
+      if (!has_msg || ph == PhDecideM1 || ph == PhRxM1Part) begin
+        tx_msgs.delete();
+        tx_first_cycles.delete();
+      end
+      apply_event(ev, act);
+      bytes = tx_bytes;
+      tx_hold_done = 1'b0;
+      // The bench link drops the rest of a message still arriving (a link
+      // reset), except M1 in IDLE, which an alarm does not stop.
+      if (ph == PhRxM3Part) begin
+        rx_active = 1'b0;
+        rx_queue.delete();
+      end
+      if (act != ph_state(ph))
+        fail($sformatf("%s: bench: the event acted in state %0d, not %0d", what, act, ph_state(ph)
+             ));
+      tx_stall_at = -1;
+      rx_hold_at  = -1;
+      rng_q.delete();
+      if (ev == EvReset) begin
+        repeat (2) @(negedge clk);
+        if (tx_msgs.size() != 0 || tx_cur.size() != 0) fail({what, ": bench link not reset"});
+        expect_rd(AdrStatus, 32'h0, {what, ": STATUS after reset"});
+        expect_rd(AdrConfig, 32'h0, {what, ": CONFIG after reset"});
+        expect_rd(AdrMsgTimeout, 32'h0010_0000, {what, ": MSG_TIMEOUT after reset"});
+        expect_rd(AdrLockCfg, 32'h0100_0603, {what, ": LOCK_CFG after reset"});
+        expect_rd(AdrIrqStatus, 32'h0, {what, ": IRQ_STATUS after reset"});
+        expect_rd(AdrIrqEnable, 32'h0, {what, ": IRQ_ENABLE after reset"});
+        expect_rd(AdrLockLeft, 32'h0, {what, ": LOCK_LEFT after reset"});
+        if (key_ack !== 1'b0 || rng_ready !== 1'b0 || lnk_tx_valid !== 1'b0 || irq !== 1'b0)
+          fail({what, ": an output not at its reset value"});
+        enable_head();
+        set_lock_cfg(200, 6, 256);
+      end else begin
+        if (has_msg) expect_tx(want, {what, ": the refusal"}, first);
+        else tx_cur = {};
+        wait_idle(code, what);
+        expect_end(code);
+        expect_no_tx(100, what);
+        if (!has_msg && tx_bytes != bytes)
+          fail($sformatf("%s: %0d bytes sent after the event", what, tx_bytes - bytes));
+      end
+      expect_no_sk(what);
+      if (ev != EvReset) begin
+        repeat (150) @(negedge clk);
+        expect_status_bit(1, keep_key, {what, ": KEY_LOADED"});
+      end
+      @(negedge clk);
+      tx_hold_done = 1'b0;
+      provision_en = 1'b0;
+      wait_tx_strobe();
+      tx_msgs.delete();
+      tx_first_cycles.delete();
+      while (rx_active || rx_queue.size() != 0) @(negedge clk);
+      repeat (4) @(negedge clk);
+      tx_msgs.delete();
+      tx_first_cycles.delete();
+      check_counters(what);
+      if (!keep_key) load_head_key(rand256());
+      good_session(rand128(), rand128(), {what, ": good session after"});
+      check_counters({what, ": after"});
+    end
+  endtask
+
+  // CONSEC saturating at 255 (FAIL_LIMIT 255); the 32-bit counters
+  // saturating at all-ones from a preloaded value.
+  task automatic test_saturate();
+    bit [31:0] v;
+    enable_head();
+    set_lock_cfg(255, 0, 1);
+    load_head_key(rand256());
+    tx_done_delay = 2;
+    for (int n = 1; n <= 254; n++)
+      refused_request({TChal}, CodeFormat, $sformatf("failure %0d", n));
+    check_counters("254 failures");
+    expect_status_bit(3, 1'b0, "no lockout at 254 failures");
+    refused_request({TChal}, CodeFormat, "failure 255");
+    check_counters("255 failures");
+    expect_status_bit(3, 1'b1, "lockout at failure 255");
+    expect_rd(AdrLockLeft, 32'd1, "LOCK_LEFT at failure 255");
+    // A malformed message in the lockout counts (FORMAT, not LOCKED).
+    refused_request({TChal}, CodeFormat, "failure 256");
+    if (exp_consec != 255) fail("model: CONSEC 255 expected");
+    check_counters("256 failures: CONSEC saturated");
+    expect_rd(AdrLockLeft, 32'd1, "LOCK_LEFT after failure 256");
+    do begin
+      repeat (50) @(negedge clk);
+      rd(AdrLockLeft, v);
+    end while (v != 0);
+    // The 32-bit counters one below all-ones, preloaded through the
+    // hierarchy (2^32 sessions are out of reach), then counted.
+    @(negedge clk);
+    force u_dut.u_csr.csr_ok_count_q = 32'hFFFF_FFFE;
+    force u_dut.u_csr.csr_fail_count_q = 32'hFFFF_FFFE;
+    force u_dut.u_csr.csr_lock_count_q = 32'hFFFF_FFFE;
+    force u_dut.u_csr.csr_prov_count_q = 32'hFFFF_FFFE;
+    @(negedge clk);
+    release u_dut.u_csr.csr_ok_count_q;
+    release u_dut.u_csr.csr_fail_count_q;
+    release u_dut.u_csr.csr_lock_count_q;
+    release u_dut.u_csr.csr_prov_count_q;
+    exp_ok = 32'hFFFF_FFFE;
+    exp_fail = 32'hFFFF_FFFE;
+    exp_lock_count = 32'hFFFF_FFFE;
+    exp_prov = 32'hFFFF_FFFE;
+    check_counters("preloaded");
+    set_lock_cfg(1, 0, 1);
+    @(negedge clk);
+    provision_en = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      bytes_t want;
+      int unsigned first;
+      load_head_key(rand256());
+      good_session(rand128(), rand128(), $sformatf("good at saturation %0d", i));
+      send({TProvReq});
+      want = {TProvKey, vec_bytes(256'(head_id), 8), vec_bytes(head_key, 32)};
+      expect_tx(want, $sformatf("P2 at saturation %0d", i), first);
+      wait_idle(CodeOk, "P2 at saturation");
+      expect_end(CodeOk, 1'b1);
+      refused_request({TChal}, CodeFormat, $sformatf("failure at saturation %0d", i));
+      check_counters($sformatf("saturation %0d", i));
+      do begin
+        repeat (50) @(negedge clk);
+        rd(AdrLockLeft, v);
+      end while (v != 0);
+    end
+    provision_en = 1'b0;
+    expect_rd(AdrOkCount, 32'hFFFF_FFFF, "OK_COUNT saturated");
+    expect_rd(AdrFailCount, 32'hFFFF_FFFF, "FAIL_COUNT saturated");
+    expect_rd(AdrLockCount, 32'hFFFF_FFFF, "LOCK_COUNT saturated");
+    expect_rd(AdrProvCount, 32'hFFFF_FFFF, "PROV_COUNT saturated");
+  endtask
+
+  // The lockout length doubling up to LOCK_SHIFT_MAX: malformed messages
+  // (counting failures, also during a lockout, each replacing LOCK_LEFT);
+  // LOCKED requests between them not counting; then the largest settings
+  // (LOCK_SHIFT_MAX 15, LOCK_BASE 0xffff) up to the bound, and the countdown.
+  task automatic test_lockout_bound();
+    bit [31:0] v, w;
+    enable_head();
+    tx_done_delay = 2;
+    set_lock_cfg(2, 3, 1);
+    load_head_key(rand256());
+    for (int n = 1; n <= 8; n++) begin
+      refused_request({TChal}, CodeFormat, $sformatf("failure %0d", n));
+      expect_rd(AdrConsec, n, $sformatf("CONSEC after failure %0d", n));
+      expect_rd(AdrLockLeft, n < 2 ? 0 : exp_lock_left, $sformatf("LOCK_LEFT after failure %0d", n
+                ));
+      if (n >= 2 && exp_lock_left != (1 << (n - 2 > 3 ? 3 : n - 2)))
+        fail($sformatf("model: %0d ticks after failure %0d", exp_lock_left, n));
+      if (n >= 2) refused_request(msg_m1(rand128()), CodeLocked, $sformatf("M1 in lockout %0d", n));
+      check_counters($sformatf("lockout %0d", n));
+    end
+    bench_reset();
+    enable_head();
+    tx_done_delay = 2;
+    set_lock_cfg(1, 15, 16'hFFFF);
+    for (int n = 1; n <= 18; n++) begin
+      int unsigned want = 32'hFFFF << (n - 1 > 15 ? 15 : n - 1);
+      refused_request({TChal}, CodeFormat, $sformatf("large failure %0d", n));
+      if (exp_lock_left != want)
+        fail($sformatf("model: %0d ticks, expected %0d", exp_lock_left, want));
+      expect_rd(AdrLockLeft, want, $sformatf("LOCK_LEFT after large failure %0d", n));
+    end
+    check_counters("largest lockout");
+    rd(AdrLockLeft, v);
+    repeat (3 * TickCycles) @(negedge clk);
+    rd(AdrLockLeft, w);
+    if (v - w < 2 || v - w > 4)
+      fail($sformatf("LOCK_LEFT went from %0d to %0d in 3,072 cycles", v, w));
+    bench_reset();
+    expect_rd(AdrLockLeft, 32'd0, "LOCK_LEFT after reset");
+  endtask
+
   initial begin
     string test;
     int unsigned seed;
@@ -1225,6 +1705,13 @@ module tb_auth_head;
       "provision": test_provision();
       "lockout": test_lockout();
       "abort": test_abort();
+      "abort_phases": test_phases(EvAbort);
+      "clear_phases": test_phases(EvClear);
+      "reset_phases": test_phases(EvReset);
+      "alarm_phases": test_phases(EvAlarm);
+      "selftest_phases": test_phases(EvSelftest);
+      "saturate": test_saturate();
+      "lockout_bound": test_lockout_bound();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (test == "good" && !rng_gaps) begin
