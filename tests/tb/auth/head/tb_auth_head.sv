@@ -220,6 +220,8 @@ module tb_auth_head;
   int                tx_done_delay = 20;
   bit                tx_hold_done = 1'b0;
   bit          [3:0] tx_status_q               [$];
+  bytes_t            tx_cuts                   [$];
+  bit                tx_cut_status = 1'b0;
   bit                tx_flight_valid_ok = 1'b0;
   // Holds ready low once the message being offered has this many bytes.
   int                tx_stall_at = -1;
@@ -250,12 +252,18 @@ module tb_auth_head;
         tx_cur.push_back(lnk_tx_data);
         tx_bytes++;
         if (lnk_tx_last) begin
-          tx_msgs.push_back(tx_cur);
-          tx_first_cycles.push_back(tx_first_cycle);
+          // A cut message (section 7.6) is 256 bytes: the link drops it
+          // (LENGTH) with its strobe at once; it is kept apart for checks.
+          tx_cut_status = (tx_cur.size() == 256);
+          if (tx_cut_status) tx_cuts.push_back(tx_cur);
+          else begin
+            tx_msgs.push_back(tx_cur);
+            tx_first_cycles.push_back(tx_first_cycle);
+          end
           tx_cur = {};
           tx_seen_valid = 1'b0;
           tx_in_flight = 1'b1;
-          tx_countdown = tx_done_delay;
+          tx_countdown = tx_cut_status ? 0 : tx_done_delay;
         end
       end else if (tx_in_flight && !tx_hold_done) begin
         if (tx_countdown <= 0) begin
@@ -267,7 +275,8 @@ module tb_auth_head;
         end
       end
       lnk_tx_done <= strobe;
-      if (strobe) lnk_tx_status <= tx_status_q.size() != 0 ? tx_status_q.pop_front() : 4'd0;
+      if (strobe && tx_cut_status) lnk_tx_status <= 4'd4;
+      else if (strobe) lnk_tx_status <= tx_status_q.size() != 0 ? tx_status_q.pop_front() : 4'd0;
       lnk_tx_ready <= !tx_in_flight && !strobe &&
           !(tx_stall_at >= 0 && tx_cur.size() >= tx_stall_at);
       tx_stalled_q = (tx_stall_at >= 0);
@@ -1490,9 +1499,12 @@ module tb_auth_head;
       code = ev_code;
       if (pin && ph == PhRxM1Part) code = CodeNokey;
       if (pin && (ph == PhTxRefusal || ph == PhTxWaitRefusal)) code = CodeFormat;
-      has_msg = pin && (ph == PhRxM1Part || ph == PhDecideM1 || ph == PhTxRefusal ||
-                        ph == PhTxWaitRefusal);
-      want = msg_m4(code);
+      // A RESULT cut with its last byte held is sent whole (section 7.6).
+      has_msg = (pin && (ph == PhRxM1Part || ph == PhDecideM1 || ph == PhTxWaitRefusal)) ||
+          (ev != EvReset && (ph == PhTxM4 || ph == PhTxRefusal));
+      if (ph == PhTxM4) want = msg_m4(CodeOk);
+      else if (ph == PhTxRefusal || ph == PhTxWaitRefusal) want = msg_m4(CodeFormat);
+      else want = msg_m4(code);
       reach_phase(ph, early);
       if (!has_msg || ph == PhDecideM1 || ph == PhRxM1Part) begin
         tx_msgs.delete();
@@ -1528,8 +1540,17 @@ module tb_auth_head;
         enable_head();
         set_lock_cfg(200, 6, 256);
       end else begin
-        if (has_msg) expect_tx(want, {what, ": the refusal"}, first);
-        else tx_cur = {};
+        if (has_msg) expect_tx(want, {what, ": the RESULT"}, first);
+        if (ph == PhTxM2) begin
+          expect_cut(msg_m2(head_id, ph_rh, mac_of(8'hD1, ph_ra, ph_rh, head_id, head_key)), 20,
+                     what);
+          bytes = tx_bytes;
+        end
+        if (ph == PhTxP2) begin
+          expect_cut({TProvKey, vec_bytes(256'(head_id), 8), vec_bytes(head_key, 32)}, 10, what);
+          bytes = tx_bytes;
+        end
+        if (tx_cur.size() != 0 || tx_cuts.size() != 0) fail({what, ": bytes left on the stream"});
         wait_idle(code, what);
         expect_end(code);
         expect_no_tx(100, what);
@@ -1555,6 +1576,29 @@ module tb_auth_head;
       if (!keep_key) load_head_key(rand256());
       good_session(rand128(), rand128(), {what, ": good session after"});
       check_counters({what, ": after"});
+    end
+  endtask
+
+  // Section 7.6: after a cut, the message completed to 256 bytes: the k
+  // bytes taken before the cut and the byte held in the cut cycle as built,
+  // then 0x00 filler.
+  task automatic expect_cut(input bytes_t msg, input int k, input string what);
+    bytes_t c;
+    int unsigned start = cycle;
+    @(negedge clk);
+    while (tx_cuts.size() == 0 && cycle - start < 2000) @(negedge clk);
+    if (tx_cuts.size() == 0) begin
+      fail($sformatf("%s: no 256-byte completion of the cut message", what));
+      return;
+    end
+    c = tx_cuts.pop_front();
+    for (int i = 0; i < 256; i++) begin
+      byte unsigned want = i <= k ? msg[i] : 8'h00;
+      if (c[i] !== want) begin
+        fail($sformatf(
+             "%s: byte %0d of the cut message 0x%02h, expected 0x%02h", what, i, c[i], want));
+        break;
+      end
     end
   endtask
 
