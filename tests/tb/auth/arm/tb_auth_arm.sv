@@ -238,7 +238,7 @@ module tb_auth_arm;
   // one done strobe per message after tx_done_delay cycles with the next
   // status of tx_status_q (0 when empty); tx_hold_done withholds strobes and
   // tx_stall_at holds ready low once the message has that many bytes.
-  bytes_t            tx_msgs             [$];
+  bytes_t            tx_msgs              [$];
   bytes_t            tx_cur;
   bit                tx_in_flight = 1'b0;
   int unsigned       tx_bytes = 0;
@@ -247,7 +247,9 @@ module tb_auth_arm;
   int                tx_done_delay = 20;
   int                tx_stall_at = -1;
   bit                tx_hold_done = 1'b0;
-  bit          [3:0] tx_status_q         [$];
+  bit          [3:0] tx_status_q          [$];
+  bytes_t            tx_cuts              [$];
+  bit                tx_cut_status = 1'b0;
 
   always @(posedge clk) begin : tx_sink
     if (!rst_n) begin
@@ -265,10 +267,14 @@ module tb_auth_arm;
         tx_cur.push_back(lnk_tx_data);
         tx_bytes++;
         if (lnk_tx_last) begin
-          tx_msgs.push_back(tx_cur);
+          // A cut message (section 7.6) is 256 bytes: the link drops it
+          // (LENGTH) with its strobe at once; it is kept apart for checks.
+          tx_cut_status = (tx_cur.size() == 256);
+          if (tx_cut_status) tx_cuts.push_back(tx_cur);
+          else tx_msgs.push_back(tx_cur);
           tx_cur = {};
           tx_in_flight = 1'b1;
-          tx_countdown = tx_done_delay;
+          tx_countdown = tx_cut_status ? 0 : tx_done_delay;
         end
       end else if (tx_in_flight && !tx_hold_done) begin
         if (tx_countdown <= 0) begin
@@ -280,7 +286,8 @@ module tb_auth_arm;
         end
       end
       lnk_tx_done <= strobe;
-      if (strobe) lnk_tx_status <= tx_status_q.size() != 0 ? tx_status_q.pop_front() : 4'd0;
+      if (strobe && tx_cut_status) lnk_tx_status <= 4'd4;
+      else if (strobe) lnk_tx_status <= tx_status_q.size() != 0 ? tx_status_q.pop_front() : 4'd0;
       lnk_tx_ready <= !tx_in_flight && !strobe &&
           !(tx_stall_at >= 0 && tx_cur.size() >= tx_stall_at);
     end
@@ -815,6 +822,29 @@ module tb_auth_arm;
     expect_end(CodeTimeoutRng);
     rng_q.delete();
     rng_stall = 1'b0;
+  endtask
+
+  // Section 7.6: after a cut, the message completed to 256 bytes: the k
+  // bytes taken before the cut and the byte held in the cut cycle as built,
+  // then 0x00 filler.
+  task automatic expect_cut(input bytes_t msg, input int k, input string what);
+    bytes_t c;
+    int unsigned start = cycle;
+    @(negedge clk);
+    while (tx_cuts.size() == 0 && cycle - start < 2000) @(negedge clk);
+    if (tx_cuts.size() == 0) begin
+      fail($sformatf("%s: no 256-byte completion of the cut message", what));
+      return;
+    end
+    c = tx_cuts.pop_front();
+    for (int i = 0; i < 256; i++) begin
+      byte unsigned want = i <= k ? msg[i] : 8'h00;
+      if (c[i] !== want) begin
+        fail($sformatf(
+             "%s: byte %0d of the cut message 0x%02h, expected 0x%02h", what, i, c[i], want));
+        break;
+      end
+    end
   endtask
 
   // ------------------------------------------------------------ set-up
@@ -1747,15 +1777,40 @@ module tb_auth_arm;
       bad_m2_session(ra, head_m2(ra, rand128(), hid, rand256()), CodeMac,
                      "counterfeit after provisioning");
     end
-    @(negedge clk);
-    alarm = 1'b1;
-    repeat (3) @(negedge clk);
-    alarm = 1'b0;
-    for (int i = 0; i < 7; i++)
-      expect_rd(AdrProvK0 + 12'(4 * i), k[255-32*i-:32], $sformatf("PROV_K[%0d] kept", i));
+    // PROV_K[0..6] reads change nothing, in any order and repeated.
+    for (int n = 0; n < 2; n++)
+      for (int i = 6; i >= 0; i--)
+        expect_rd(AdrProvK0 + 12'(4 * i), k[255-32*i-:32], $sformatf("PROV_K[%0d] kept", i));
     wr(AdrCtrl, CtrlClear);
     repeat (2) @(negedge clk);
     expect_prov_k('0, "PROV_K after CLEAR");
+    // Zeroized by an alarm_i or selftest_fail_i pulse and at a lockout's
+    // start (section 15.1).
+    for (int which = 0; which < 3; which++) begin
+      string what = which == 0 ? "alarm_i" : which == 1 ? "selftest_fail_i" : "a lockout start";
+      k = rand256();
+      provision_answer(msg_p2(idv, k), CodeOk, {"provisioning before ", what});
+      expect_rd(AdrProvK0, k[255:224], {"PROV_K[0] before ", what});
+      if (which < 2) begin
+        @(negedge clk);
+        if (which == 0) alarm = 1'b1;
+        else selftest_fail = 1'b1;
+        @(negedge clk);
+        alarm = 1'b0;
+        selftest_fail = 1'b0;
+        @(negedge clk);
+      end else begin
+        set_lock_cfg(exp_consec + 1, 0, 1);
+        bad_m2_session(rand128(), msg_m4(0), CodeFormat, "failure starting a lockout", 1'b0);
+        if (!exp_lock_started) fail("model: lockout expected");
+      end
+      expect_prov_k('0, {"PROV_K after ", what});
+    end
+    begin
+      int unsigned took;
+      wait_lock_end(cycle, 4 * TickCycles, took);
+    end
+    set_lock_cfg(100, 6, 256);
     check_counters("provisioning, then sessions");
     // A session key in the port is cleared at the PROVISION start.
     begin
@@ -2118,6 +2173,11 @@ module tb_auth_arm;
       tx_stall_at = -1;
       rx_hold_at  = -1;
       rng_q.delete();
+      if (ev != EvReset && (ph == PhTxM1 || ph == PhTxM3)) begin
+        if (ph == PhTxM1) expect_cut(msg_m1(ph_ra), 5, what);
+        else expect_cut(msg_m3(mac_of(D2, ph_rh, ph_ra, ph_id, ph_k)), 10, what);
+        bytes = tx_bytes;
+      end
       if (ev == EvReset) begin
         tx_cur = {};
         repeat (2) @(negedge clk);
@@ -2130,6 +2190,7 @@ module tb_auth_arm;
         expect_no_tx(100, what);
         if (tx_bytes != bytes)
           fail($sformatf("%s: %0d bytes sent after the event", what, tx_bytes - bytes));
+        if (tx_cur.size() != 0 || tx_cuts.size() != 0) fail({what, ": bytes left on the stream"});
         tx_cur = {};
         if (ev == EvClear) expect_prov_k('0, {what, ": PROV_K"});
         else if (ev == EvAbort) begin
