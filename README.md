@@ -24,8 +24,12 @@ specification, checkers and benches, usable alone or with the controller:
   CRC-16/CCITT, stop-and-wait delivery and collision back-off, with client
   byte streams for another block.
 - `puf_auth`: a three-pass mutual authentication sequencer (HMAC-SHA-256, a
-  session key, lockout, provisioning) for both ends of the link; RTL and
-  first benches, see the known issues.
+  session key, lockout, provisioning) for both ends of the link.
+
+The SHA-256 core (rtl/sha256/, its own package and file list) is shared by
+the key generator and the authentication sequencer. A system bench
+(tests/tb/system) runs every block together as the tool head and the arm use
+them.
 
 Specifications: [doc/spec.rst](doc/spec.rst) (controller),
 [doc/health.rst](doc/health.rst), [doc/keygen.rst](doc/keygen.rst),
@@ -58,8 +62,9 @@ ID register 0x5350_0100. Against the previous state of the repository:
 | rtl/ | the controller, one module per file; file list `rtl/sojourn_puf.f`; top `sojourn_puf` |
 | rtl/checkers/ | bound checkers and property modules (simulation and formal only); list `rtl/checkers/checkers.f` |
 | rtl/health/, rtl/keygen/, rtl/selftest/, rtl/link/, rtl/auth/ | the companion blocks, each with its file list `puf_<block>.f` and `checkers/` |
+| rtl/sha256/ | the SHA-256 core shared by the key generator and the authentication sequencer, with its package, file list and checker |
 | tests/model/ | controller C model with DPI layer and measurements; `py/` NumPy rewrite, cross-check and galois check; `health/`, `keygen/` (with a Python rewrite), `selftest/` (with the fault layer) and `auth/` (Python with hmac and hashlib, C reference over DPI) models of the companion blocks |
-| tests/tb/ | Verilator benches: `common/`, `unit/<unit>/`, `top/`, `gate/<block>/`, and per companion block `<block>/` with its unit and top benches |
+| tests/tb/ | Verilator benches: `common/`, `unit/<unit>/`, `top/`, `gate/<block>/`, per companion block `<block>/` with its unit and top benches, and `system/` (every block together) |
 | tests/cover/ | bound cover modules (the test plans' cover points) and exclusion and miss lists, per block |
 | tests/mutants/ | the planted-fault tables of the controller, the health monitor and the key generator (deliberate test bugs), their runner and the equivalence proof of one |
 | tests/cases/ | test inputs written for this project (polynomials, programs, vote counts, link CRC vectors with their generator) |
@@ -89,7 +94,12 @@ then runs, each timed:
   generator's Python cross-check against its C model, galois and hashlib)
   beside every unit and top-level bench of every block
   (`python3 tests/run_benches.py [filter]`), each bench variant built once
-  with coverage instrumentation and its data kept for `make coverage`.
+  with coverage instrumentation and its data kept for `make coverage`; a
+  build keeps only its executable, log and run data (its generated C++ and
+  objects are removed), and the Verilator run-time library and the C models
+  are compiled once per set of flags through an object cache
+  (tests/objcache.py); a run's time-out is counted in CPU time. `make lint`
+  and `make elab` run beside it, and the run prints the peak size of build/.
 - `make coverage`: line, branch, expression and FSM coverage of each block's
   RTL and its test plan's cover points, merged from the data of `make test`
   (what is missing or out of date is built and run).
@@ -267,38 +277,94 @@ auto-baud on the preamble, edge classification, resynchronization),
 transmitter (slot timer, push-pull or open-drain drive, read-back collision
 check), stop-and-wait link layer with retries and a per-ROLE back-off, one TX
 and two RX frame buffers behind `puf_ram_1r1w`, the client byte streams and
-the host FIFO route, Wishbone slave and interrupt. Benches: receiver,
-transmitter and link-layer unit benches; a line-level bench against a bench
-encoder and decoder written from the specification (every frame type and
-length, host route, NAK, duplicates, lost ACK, retries, auto-baud from 16 to
-4,000 cycles per bit, clock offsets, class boundaries, glitches around the
-filter, cut frames, stuck line, collision and back-off, RX overflow, reset and
-disable mid-frame, interrupts, counters, ERR cases, at MAX_PAYLOAD 64 and 8
-and in both roles); a two-instance bench on two clocks over a wired-AND line
-model with pull-up delay, glitches and bit errors (random traffic with a
-scoreboard of delivered messages at +10 % and -10 %, collisions, lost ACK,
-clock sweeps, message rate). CRC values come from Python's
-`binascii.crc_hqx` (tests/cases/link_crc16_vectors.txt with its generator).
-Several runs fail today (known issues).
+the host FIFO route, Wishbone slave and interrupt. A payload-free SYNC frame
+opens the first message after a reset, a disable or a failed message, and a
+receiver never takes a SYNC frame for a duplicate, so a sender's reset can
+no longer lose its next message (doc/link.rst section 8.2). Frames start at
+the turnaround, back-off and ACK-timeout counts of sections 8.3 and 8.5
+exactly (the idle and ACK timers run one cycle ahead of the counts their
+registered compares stand for). Benches: receiver, transmitter and
+link-layer unit benches; a line-level bench in seven build variants against
+a bench encoder and decoder written from the specification (every frame
+type and length, host route, NAK, duplicates, lost ACK, retries, the SYNC
+frame with its lost ACK, its exhausted attempts and a payload (FORMAT), a
+sender reset after its peer accepted a message, auto-baud from 16 to 65,535
+cycles per bit, clock offsets, class boundaries, glitches around the filter,
+cut frames, stuck line, collision and back-off, RX overflow, reset and
+disable mid-frame, interrupts, counters, ERR cases, frame-start timing to
+the cycle, at MAX_PAYLOAD 64, 8 and 255 and in both roles); a two-instance
+bench on two clocks over a wired-AND line model with pull-up delay, glitches
+and bit errors (random traffic with a scoreboard of delivered messages at
++10 % and -10 %, collisions, lost ACK, resets of either end mid-frame,
+clock sweeps to the first failing point, message rate). CRC values come from
+Python's `binascii.crc_hqx` (tests/cases/link_crc16_vectors.txt with its
+generator). One run fails today (known issues).
 
 Authentication (`puf_auth`, doc/auth.rst): specification of the three-pass
 protocol of ISO/IEC 9798-4 with HMAC-SHA-256 (message bytes, MAC inputs,
 session key, both roles' state machines, codes, lockout, registers,
-zeroization, cycle budget, a worked example); RTL of both roles with checkers
-(HMAC engine over the key generator's SHA-256 core with the padded-key
-midstates kept per key load, key and session key registers readable by no
-register, lockout unit, protocol sequencer, Wishbone slave); a Python model of
-both roles (hmac, hashlib) with self-test on the RFC 4231 cases and the
-worked example; a unit bench of the HMAC engine against the RFC 4231 keys,
-the worked example and random cases (midstates reused over several MACs,
-zeroize inside a MAC and a key load, reset); a HEAD bench in which the bench
-plays the ARM, the link's client streams, the key port and the rng stream,
-with every message, MAC, session key and lockout length from the model's C
-reference: good sessions, a counterfeit arm and a reflected T_H, a replayed
-M3, a tampered T_A, truncated, long and wrong-type messages, timeouts in
-every wait, link failures, alarm and self-test failure idle and in a
-session, PROVISION with `provision_en_i` low and high, lockout and its
-back-off, ABORT, CLEAR and reset in a session, ERR cases.
+zeroization, cycle budget, a worked example, the weaknesses and what the
+integrator does about them); RTL of both roles with checkers (HMAC engine
+over the shared SHA-256 core with the padded-key midstates kept per key
+load, key and session key registers readable by no register, lockout unit,
+protocol sequencer, Wishbone slave). A message cut by an event while it is
+being offered to the link is completed to 256 zero-filled bytes, which the
+link drops as too long, so no half message is ever sent; one message is in
+the link at a time (section 7.6). PROV_K (ARM only) holds K from a good
+PROVISION answer until its last word is read, a clear, a lockout, an alarm
+or a self-test failure (section 15.1). A Python model of both roles (hmac,
+hashlib) with self-test on the RFC 4231 cases and the worked example, and a
+C reference over DPI. Benches, every message byte, MAC, session key and
+lockout length from the model:
+
+- HMAC engine unit bench (RFC 4231 keys, the worked example, random cases,
+  midstates reused, zeroize inside a MAC and a key load, reset).
+- Sequencer unit bench of `puf_auth_fsm` alone in both roles, with the bench
+  answering the HMAC requests from the C reference: every row of the HEAD
+  table and every ARM step, malformed and truncated messages, each timeout,
+  link status, every event in every state, cuts in every sending step,
+  the constant-time compare (the same cycle count for a tag wrong in its
+  first or its last byte), random stalls, reset; lockout unit bench (entry,
+  doubling to the bound, refusals, the tick prescaler, saturation).
+- HEAD bench (the bench plays the ARM, the link's client streams, the key
+  port and the rng stream): good sessions, a counterfeit arm and a reflected
+  T_H, a replayed M3, a tampered T_A, truncated, long and wrong-type
+  messages, timeouts in every wait, link failures, ABORT, CLEAR, reset,
+  alarm and self-test failure in each of 19 steps of a session, a refusal
+  and a provisioning answer, cut messages, PROVISION with `provision_en_i`
+  low and high, lockout doubling to the bound, counter saturation, ERR cases.
+- ARM bench (the bench plays the HEAD, the link and the arm's processor):
+  good sessions with rng gaps, the key request interrupt and KEY_TIMEOUT, a
+  counterfeit head, a replayed M2, every byte of M2 tampered, wrong-type,
+  truncated and refused answers, each timeout, link failures, lockout,
+  saturation, PROVISION and PROV_K, ABORT, CLEAR, reset, alarm and self-test
+  failure in 20 steps.
+- Pair bench: both RTL roles, each over its own `puf_link`, on a wired-AND
+  line with the clocks 10 % apart in both signs, at clk/16 and 1 Mbit/s:
+  every frame on the wire decoded by the bench and checked against the
+  model's bytes, both session keys against the model's SK; PROVISION end to
+  end, counterfeit head and counterfeit arm through the lockout, a recorded
+  M2 and M3 replayed onto the wire, tampered bytes with a recomputed CRC,
+  glitches and bit errors the link recovers from, resets of either end in
+  seven phases followed by a good session.
+
+System bench (tests/tb/system/stories): the head (the controller with
+the macro model behind `puf_selftest`'s multiplexer, `puf_health` on the
+response stream and event port, `puf_keygen` on the stream with a bench rng,
+`puf_auth` HEAD with the key generator's key port, the health alarm and the
+self-test flags, `puf_link`) and the arm (`puf_link`, `puf_auth` ARM and a
+bench processor with the enrolled database) on a clock 10 % off, over the
+link bench's wired-AND line, with bench processors on every Wishbone port.
+Stories, each a run checked against the controller, self-test, key generator
+and authentication models: the factory (strap self-test, program load and
+lock, enrollment, PROVISION into the arm's database), the field after a
+power cycle (self-test, reconstruction under fresh noise, mutual
+authentication, both session keys equal the model's) for four chips at
++10 % and -10 % (three reconstruct, see the known issues), a counterfeit head (another chip with the original's helper
+data, and with its own key), a stuck r1 (health alarm; the key generator and
+`puf_auth` refuse), a dead stage (the self-test fails, `puf_auth` refuses),
+a counterfeit arm (refusals, then the lockout), replayed M2 and M3, and a
+head reset in each phase of the field story followed by a good session.
 
 ## Measured figures
 
@@ -322,15 +388,20 @@ back-off, ABORT, CLEAR and reset in a session, ERR cases.
 | key generator fed by the controller: failed reconstructions (ALL V 175 early exit REP_LEN 5; SCREENED V 175 early exit REP_LEN 5; ALL V 203 REP_LEN 1; SCREENED V 203 REP_LEN 1; PURE V 683 early exit REP_LEN 1) | 0 of 2, 2 of 2, 3 of 4, 0 of 4, 2 of 3 (one chip each); another chip's response: 5 of 5 refused | (measured, no target) | `make test` (keygen ctrl bench) |
 | self-test evaluation period, no idle cycle between evaluations of a test | 8 cycles (EVAL_CYCLES 4), 0 idle | EVAL_CYCLES+4 | `make test` (selftest benches) |
 | self-test false fails of a healthy chip at the reset limits | 0 of 200 chips (N_STAGES 64), 0 of 50 (128) | (measured; the specification sizes the limits for about 1e-5 per run) | `make test` (selftest model) |
-| link: largest clock difference decoded without error, clk/16 / 1 Mbit/s | at least 14 % / at least 11 % (both signs; each sweep ends there) | at least 10 % | `make test` (link_pair sweeps) |
-| link: 64-byte messages per second, clk/16 / 1 Mbit/s | 41,179 (41,475 with the clocks 10 % apart, target 41,490) / 1,650 | back-to-back with only the turnaround gap: 41,195 / 1,650 | `make test` (link_pair rate runs) |
+| link: largest clock difference decoded without error, both signs, clk/16 / 1 Mbit/s | 18 % (+25 % / -18 %) / 19 % (+25 % / -19 %); first failing points +26 % / -19 % and +26 % / -20 % | at least 10 % | `make test` (link_pair sweeps) |
+| link: 64-byte messages per second, clk/16 / 1 Mbit/s | 41,203 (41,497 with the clocks 10 % apart) / 1,650 | back-to-back with only the turnaround gap: 41,195 (41,490) / 1,650 | `make test` (link_pair rate runs) |
 | authentication HMAC engine: key load / MAC cycles | 137 / 136 | at most 140 (doc/auth.rst section 13) | `make test` (auth hmac bench) |
 | authentication HEAD: last byte of M1 to first byte of M2 (key loaded / key load still running) | 144 / 255 cycles | at most 400 | `make test` (auth head bench) |
 | authentication HEAD: last byte of M3 to first byte of M4 | 140 cycles | at most 300 | `make test` (auth head bench) |
+| authentication sequencer alone: M1 to M2 / M1 to M2 with a key load / M3 to M4; tag compare, tag wrong in its first or last byte (HEAD, ARM) | 144 / 258 / 140 cycles; 140 and 140, 276 and 276 cycles | 400 / 400 / 300; equal | `make test` (auth_fsm bench) |
+| authentication over two links, ARM START to both session keys, arm clock +10 % / -10 %, at 1 Mbit/s and at clk/16 (mean) | 1,531.4 / 1,531.7 us; 53.4 / 58.7 us | (measured, no target) | `make test` (auth_pair bench) |
+| system: arm's M1 to both session keys at 1 Mbit/s, arm clock +10 % / -10 % (link frames and turnarounds; authentication not overlapped with them) | 1,461.8 / 1,608.9 us (1,459.7 / 1,606.5 us; 2.1 / 2.4 us) | (measured, no target) | `make test` (system_stories field runs) |
+| system: head boot, host-started self-test (16 samples per test) / reconstruction from controller start to K in `puf_auth` (REP_LEN 1, SCREENED V 203) | 34.9 us / 924.6 to 948.3 us | (measured, no target) | `make test` (system_stories field runs) |
+| system: authentication success over the field runs (one noise stream per chip) | 3 of 4 chips (the fourth fails reconstruction with DECODE, as the models predict) | (measured, no target) | `make test` (system_stories field runs) |
 | line / branch / expression coverage, cover points: controller | 100 % / 100 % / 100 % / 79 of 79 | 90 % / 90 % / 90 % / all | `make coverage` |
 | the same, health monitor | 100 % / 100 % / 100 % / 47 of 47 | 90 % / 90 % / 90 % / all | `make coverage` |
 | the same, key generator | 100 % / 99.6 % / 99.5 % / 80 of 80 | 90 % / 90 % / 90 % / all | `make coverage` |
-| the same, self-test and link (not yet held to the targets) | self-test 98.9 % / 100 % / 100 % / none written; link 99.0 % / 96.9 % / 96.3 % / none written; authentication 90.2 % / 88.0 % / 90.2 % / none written | 90 % / 90 % / 90 % / all | `make coverage` |
+| the same, self-test, link and authentication (not yet held to the targets) | self-test 98.9 % / 100 % / 100 % / none written; link 99.1 % / 96.9 % / 96.5 % / none written; authentication 99.2 % / 99.6 % / 99.3 % / none written | 90 % / 90 % / 90 % / all | `make coverage` |
 | self-test layout, ASAP7, 400 MHz, delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 15,692 of 15,692, 0, +586.16 ps, +0.27 ps | all, 0, >= 0, >= 0 | `make pnr-selftest`, `make pnr-report-selftest` |
 | self-test area, standard cells after routing (without fill) | 2,118.6 um^2, 16,463 cells | | `make pnr-selftest`, `make pnr-report-selftest` |
 | controller layout, ASAP7, 400 MHz, delays on all ports: nets routed | 13,580 of 13,580 | all | `make pnr`, `make pnr-report` |
@@ -340,7 +411,11 @@ back-off, ABORT, CLEAR and reset in a session, ERR cases.
 | controller area, standard cells after routing (without fill) | 1,834.6 um^2, 14,342 cells (11,775 after synthesis) | | `make pnr`, `make pnr-report` |
 | key generator layout, ASAP7, 400 MHz, delays on all ports, after global routing: WC setup worst slack, hold worst slack, hold violations | +332.41 ps, +10.07 ps, 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-keygen` (reports in build/keygen_pnr/reports) |
 | key generator area after synthesis | 4,476.9 um^2, 32,668 cells | | `make pnr-keygen` |
-| CI wall time on this machine (8 cores, a clean clone, beside a layout run and other builds): lint 35 s, elab 12 s, test 2,748 s, coverage 8 s, formal 23 s, mutants 921 s | 3,754 s | about 30 minutes, `make test` about 10 | `bash .ci/run` |
+| link layout, ASAP7, 400 MHz, delays on all ports, RTL before this release's link changes, after global routing: setup worst slack, hold worst slack, setup and hold violations | +510.19 ps, +5.49 ps, 0 and 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-link` (reports in build/link_pnr/reports) |
+| link area after synthesis / after global routing | 2,099.7 um^2, 14,742 cells / 2,355 um^2 (45 % utilization), 18,206 instances | | `make pnr-link` |
+| authentication layout, the same conditions (RTL before this release's authentication changes): setup worst slack, hold worst slack, setup and hold violations | +702.71 ps, +5.12 ps, 0 and 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-auth` (reports in build/auth_pnr/reports) |
+| authentication area after synthesis / after global routing | 3,804.9 um^2, 27,196 cells / 4,113 um^2 (43 % utilization), 32,154 instances | | `make pnr-auth` |
+| CI wall time on this machine (8 cores, a clean clone, beside two layout runs): test 2,644 s (lint 82 s and elab 33 s beside it), coverage 12 s, formal 17 s, mutants 355 s; build/ at most 1,181 MB | 3,032 s | about 30 minutes, `make test` about 10 | `bash .ci/run` |
 
 The reliability standard error at the vote counts found is 0.27 % to 0.29 %.
 
@@ -363,15 +438,18 @@ Controller:
   PURE needs 683 with early exit and 637 without, which should agree
   statistically. Counted per chip instead of per pair, PURE's standard error
   with early exit is 0.32 %, just over the 0.3 % the sample is sized for.
-- CI time: one `bash .ci/run` on a clean clone, beside a layout run (four
-  router threads) and other builds, took lint 35 s, elab 12 s, `make test`
-  2,748 s, coverage 8 s, formal 23 s, mutants 921 s (3,754 s in all): far over the ten
-  minutes of `make test` and the half hour of the whole run that the
-  requirements aim at. Every bench variant is now built once with coverage
-  instrumentation (1.4 to 2 times a plain build) so that `make coverage`
-  only merges; 72 variants of six blocks are built, the largest (the link's
-  line-level bench, the controller's top bench, the key generator's top
-  bench) for several minutes each. Not measured on a quiet machine.
+- CI time: one `bash .ci/run` on a clean clone of this release, beside two
+  layout runs (four router threads in all), took `make test` 2,644 s (595
+  bench runs and the model steps; lint 82 s and elab 33 s beside it),
+  coverage 12 s, formal 17 s, mutants 355 s: 3,032 s in all, with build/ at
+  most 1,181 MB. That is far over the ten minutes of `make test` and the half
+  hour of the whole run that the requirements aim at. The builds dominate
+  (the authentication ARM bench's Verilator front end alone runs for over ten
+  minutes; the link, system and authentication pair benches build at -O1 for
+  their long runs), then the system bench's and the link pair bench's runs
+  (one to four minutes of CPU each). Not measured on a quiet machine; the
+  previous release's run (a loaded machine) took 3,754 s and an earlier one
+  ran out of disk.
 - Layout (`make pnr`, outside CI) was run twice this release with the 10 ps
   hold repair margin now in flow/config.mk, after three earlier runs had left
   hold -1.41 ps, a stalled clock tree (20 ps margin) and -0.04 ps (5 ps
@@ -505,50 +583,80 @@ Self-test:
 
 Link:
 
-- The runs listed in tests/known_issues.txt fail: an answer, a DATA frame
-  after an ACK and a repeat after a NAK or an ACK timeout start one to two
-  cycles later than doc/link.rst sections 8.3 and 8.5 allow (the
-  frame-complete register is not counted there), so the 64-byte message rate
-  at clk/16 misses its figure by a hair; glitches narrower than FILTER still
-  cause code violations at clk/16 with a 5 % clock difference; a sender reset
-  after its peer accepted a SYNC message can lose its next message silently;
-  the two-instance reset run has no result yet.
-- Not taken through layout (`make pnr-link`): a floorplan at 400 MHz gave
-  14,680 cells and +800 ps setup before placement with ideal clocks.
+- link_pair/random_noise fails (tests/known_issues.txt): at 16 cycles per bit
+  a glitch narrower than FILTER inside the FILTER + 1 cycles after an edge
+  restarts the filter and delays that edge by up to FILTER + 1 cycles, more
+  than the margin left at 16 cycles per bit once the clocks differ. The
+  specification now states the limit (doc/link.rst section 7.5: immune to such
+  glitches when the measured half bit H1 >= 2r(3.5 + t_rise + FILTER), about
+  22 cycles per bit at FILTER 1); the same noise at 40 cycles per bit passes
+  (random_noise_40).
+- The SYNC frame costs one exchange before the first message after each
+  reset, disable or failure. A reset of the receiver (not the sender) still
+  lets a repeat of a frame it had already accepted through a second time
+  (doc/link.rst section 16). Frames injected by a third party with the SEQ
+  one end would use next make that end's next message a silent duplicate.
+- Layout (`make pnr-link`, outside CI, 5 ps hold repair margin): one run,
+  on the link RTL before this release's timer and SYNC changes, passed global
+  routing with setup and hold met (figures above) and was still in the
+  detailed router (3,464 violations after its first iteration, on a loaded
+  machine with two router threads) when this release was cut: no routed
+  result, so routing, DRC and post-route setup and hold are not shown, and
+  the changed RTL has not been through the flow.
 - Collision read-back needs FILTER + rise time + 4 <= half a bit: FILTER 5 at
   16 cycles per bit makes every frame collide. A line stuck high is reported
   as COLLISION. Under a continuous stream from one end the other end gets
   the line only by winning a collision.
-- The line-level bench builds for several minutes (Verilator inlines every
-  task into one large function); the two-instance runs take one to seven
-  minutes of CPU each.
+- No line-level run has a SYNC frame NAKed, and a collision of a SYNC frame
+  with a peer's frame is run in the link-layer unit bench only.
 - No coverage test plan, proofs or planted faults yet; its coverage figures
   are printed by `make coverage` and not held to the targets.
 
 Authentication:
 
-- Not yet built: a bench of the ARM role (KEY_TIMEOUT, the ID interrupt,
-  PROV_K), the bench of both RTL roles over two `puf_link` instances on
-  clocks 10 % apart, a replayed M2, counter saturation, a reset while a
-  message is half sent, the layout (`make pnr-auth`), and a coverage test
-  plan, proofs and planted faults. Its coverage figures are printed by
-  `make coverage` and not held to the targets. The HEAD bench's link model
-  keeps TX ready high outside a message, so TX stalls before a message's
-  first byte are not exercised; the RFC 4231 digests are checked in the
-  model's self-test only, since the engine takes 32-byte keys and 41-byte
-  messages.
-- PROV_K in the ARM role is a readable copy of K for one read in a
-  PROVISION exchange (cleared when its last word is read), the one way K
-  reaches the arm's database; the checker of secret reads excepts it.
-- An abort, alarm or timeout while a message is being sent leaves a partial
-  message in the link: the integrator resets or disables the link.
-- The HEAD releases SK only after the link acknowledges M4 while the ARM
-  releases it when M4 arrives: a lost acknowledgement leaves the ARM with SK
-  and the HEAD without.
-- Malformed messages count toward the lockout and a lockout zeroizes K, so
-  someone on the wire can force the key generator to run again.
-- The SHA-256 core stays in the key generator's folder (rtl/keygen), with its
-  package, for now.
+- Layout (`make pnr-auth`, outside CI): one run, on the RTL before this
+  release's message-cut and PROV_K changes, passed global routing with setup
+  and hold met (figures above) and was in its first detailed-routing
+  iteration when this release was cut: no routed result, and the changed RTL
+  has not been through the flow.
+- No coverage test plan, proofs or planted faults yet; its coverage figures
+  are printed by `make coverage` and not held to the targets. No planted
+  fault has shown that the benches' own checks (without the bound checkers)
+  catch a broken sequencer.
+- The RFC 4231 digests are checked in the model's self-test only, since the
+  engine takes 32-byte keys and 41-byte messages.
+- M4 is not authenticated, and its loss leaves one side with SK and the other
+  without (either way round); malformed messages count toward the lockout
+  even during one, and a lockout zeroizes K, so anyone on the wire can keep a
+  head locked out and make the key generator run again. doc/auth.rst section
+  17 gives the integrator's measures (SK confirmed by the application's first
+  authenticated message).
+- On the ARM, KEY_DONE with fewer than eight KEY words written runs the
+  session with the missing words as 0. The ARM's nonce freshness rests on the
+  rng alone. The message-cut completion is reachable with a byte held only if
+  the link's ready drops inside a message, which `puf_link` never does.
+- `puf_auth` and its `puf_link` must share a reset (section 7.6): a reset of
+  one alone leaves a half message or a strobe that never comes.
+- The ARM and HEAD benches read `u_fsm.fsm_state_q` and
+  `u_hmac.hmac_fsm_done_o` to time events into one-cycle steps, and the
+  saturation runs preload four counter flops by force.
 
-System: the system bench with every block together (tests/tb/system) is not
-built yet.
+System:
+
+- system_stories/field_m10 fails (tests/known_issues.txt): the chip of that
+  run does not reconstruct (DECODE) at the settings chosen for run time
+  (REP_LEN 1, SCREENED V 203), exactly as the controller and key generator
+  models predict; so the authentication success rate over the field runs is
+  3 of 4 chips. Reconstruction is all or nothing (one wrong stage-1 bit
+  changes every stage-2 challenge), so a product needs a larger REP_LEN or
+  vote count than these runs use.
+- A head reset while its M4 is on the wire, and a reset in the first
+  session after power-up (auth_pair), lost the retried session's first
+  message as a duplicate until the link's SYNC frame; they pass now.
+- The factory and field arms are separate units in the bench (a fresh arm
+  link after the factory); the field stories restart the macro's noise stream
+  before each self-test and controller run so that the models can predict
+  them; the seeds of consecutive runs share shifted random streams.
+- The field boots run a host-started self-test with 16 samples per test; the
+  strap self-test at the reset limits runs in the factory story only.
+- The runs take 1.5 to 4 minutes of CPU each.
