@@ -6,6 +6,7 @@ Prints one line per proof with the engine's verdict and ends with
 proof and on a missing tool. Work folders go in build/formal/.
 """
 import concurrent.futures as cf
+import importlib.util
 import os
 import pathlib
 import re
@@ -22,11 +23,12 @@ TASK_TIMEOUT_S = 240
 
 
 def workers():
-    """One proof per core this process may use (what nproc prints)."""
-    try:
-        return max(1, len(os.sched_getaffinity(0)))
-    except (AttributeError, OSError):
-        return os.cpu_count() or 1
+    """One proof per core this process may use (what nproc prints), as the
+    bench runner counts them."""
+    spec = importlib.util.spec_from_file_location("run_benches", ROOT / "tests" / "run_benches.py")
+    benches = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(benches)
+    return benches.cores()
 
 
 def tasks():

@@ -242,6 +242,11 @@ def run(binary, plusargs, log):
         return "pass", "TEST PASSED"
     if rc < 0:
         return "nokill", f"simulator failure (rc {rc}), not a check"
+    # A check's message that does not stop a run (an assertion or watchdog
+    # line without TEST FAILED or %Error) still makes the failure a kill.
+    for line in lines:
+        if KILL_RE.search(line):
+            return "kill", line.strip()[:140]
     return "nokill", f"failed (rc {rc}) without a check's message"
 
 
