@@ -859,6 +859,16 @@ ram (``puf_ram_1r1w``). All units take ``clk_i`` and ``rst_ni``.
   to the controller's and to the self-test's inputs.
 * Reset both blocks together (section 13); ``selftest_auto_i`` is a strap,
   static from reset on.
+* The routing from the macro keeps r1, r2 and r3 within one clock period of
+  done at each block's synchronizers (the controller's and this block's): the
+  capture reads them one period after the first synchronized done.
+  ``flow/selftest/puf_selftest.sdc`` bounds the four wires inside the block
+  to a period less 500 ps.
+* Port timing (``flow/selftest/puf_selftest.sdc``): ``ctrl_*`` arrive by 40 %
+  of the period (the controller's outputs to another block reach their port
+  by then), the multiplexer has 30 % less the clock uncertainty, and the
+  macro inputs leave 30 % to the macro; the Wishbone ports, ``rst_ni`` and
+  the strap leave 30 % to the host, the flags reach their ports by 40 %.
 * Take ``selftest_busy_o | selftest_fail_o`` as "macro not trusted" (into
   ``puf_keygen``'s ``alarm_i`` and ``puf_auth``'s ``selftest_fail_i``): the
   controller must not run while the self-test is busy, and a macro with done

@@ -650,6 +650,17 @@ left: the program takes exactly 1,040 cycles at the slowest legal timing.
   reset synchronizer; it may be asserted at any time.
 * The macro inputs are timed from flops; the macro outputs are treated as
   asynchronous and must only be read through ``puf_eval_ctrl``.
+* The routing from the macro keeps r1, r2 and r3 within one clock period of
+  done at the block's synchronizers: the capture reads them one period after
+  the first synchronized done (section 4). ``flow/sojourn_puf.sdc`` bounds
+  the four wires inside the block to a period less 500 ps.
+* Port timing (``flow/sojourn_puf.sdc``): the Wishbone ports and ``rst_ni``
+  leave 30 % of the period to the host bus in each direction. The ports to
+  another block or the macro (the macro inputs, the response stream and
+  ``resp_ready_i``, the event port) split the period: outputs reach the port
+  by 40 % of it, inputs may arrive as late as 40 %. Every input may change
+  30 ps after the edge (a flop's clock-to-output at the fast corner), every
+  output holds for 10 ps.
 * The contract of section 4 is the block's assumption on the analog side.
 
 16. Unit interfaces

@@ -4,17 +4,45 @@ set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Host, stream-ready and reset ports: 30 % of the period is taken outside
-# the block.
-set host_inputs [list wb_cyc_i wb_stb_i wb_we_i wb_adr_i* wb_dat_i* wb_sel_i* resp_ready_i rst_ni]
-set_input_delay [expr {0.3 * $clk_period}] -clock clk [get_ports $host_inputs]
-set_output_delay [expr {0.3 * $clk_period}] -clock clk [get_ports {wb_dat_o* wb_ack_o wb_err_o wb_stall_o irq_o}]
-set_output_delay [expr {0.3 * $clk_period}] -clock clk [get_ports {puf_challenge_o* puf_delay_sel_o puf_launch_o}]
-# Response stream and evaluation event ports, all driven from flops.
-set_output_delay [expr {0.3 * $clk_period}] -clock clk [get_ports {resp_valid_o resp_data_o* resp_last_o}]
-set_output_delay [expr {0.3 * $clk_period}] -clock clk [get_ports {evt_valid_o evt_reliable_o evt_stage2_o}]
+# Port budgets (specification section 15). The host bus and the reset
+# synchronizer take 30 % of the period outside the block in each direction.
+# Ports wired to another block of this project or to the macro share the
+# period: a driver's flops must reach the port by 40 % (its output delay is
+# 60 %), so the receiver may take the other 60 % (its input delay is 40 %).
+# Minimum input delay: a same-clock flop's clock-to-output at the fast corner
+# (34 ps for DFFHQNx1 at the smallest slew and load), less margin. Minimum
+# output delay: a receiving flop's hold need at the fast corner (at most about
+# 6 ps), plus margin.
+set host_in_max [expr {0.3 * $clk_period}]
+set host_out_max [expr {0.3 * $clk_period}]
+set block_out_max [expr {0.6 * $clk_period}]
+set block_in_max [expr {0.4 * $clk_period}]
+set in_min 30
+set out_min -10
+
+set host_inputs [list wb_cyc_i wb_stb_i wb_we_i wb_adr_i* wb_dat_i* wb_sel_i* rst_ni]
+set_input_delay -max $host_in_max -clock clk [get_ports $host_inputs]
+set_input_delay -min $in_min -clock clk [get_ports $host_inputs]
+set_output_delay -max $host_out_max -clock clk [get_ports {wb_dat_o* wb_ack_o wb_err_o wb_stall_o irq_o}]
+set_output_delay -min $out_min -clock clk [get_ports {wb_dat_o* wb_ack_o wb_err_o wb_stall_o irq_o}]
+
+# The response stream's ready comes from the key generator's flops; the
+# stream, the event port and the macro inputs (to the macro or through the
+# self-test's multiplexer) are driven from flops.
+set_input_delay -max $block_in_max -clock clk [get_ports resp_ready_i]
+set_input_delay -min $in_min -clock clk [get_ports resp_ready_i]
+set block_outputs [list puf_challenge_o* puf_delay_sel_o puf_launch_o resp_valid_o resp_data_o* \
+                     resp_last_o evt_valid_o evt_reliable_o evt_stage2_o]
+set_output_delay -max $block_out_max -clock clk [get_ports $block_outputs]
+set_output_delay -min $out_min -clock clk [get_ports $block_outputs]
 
 # The macro's r1..r3 and done are asynchronous to clk_i and reach only the
-# first flop of a two-flop synchronizer: no synchronous timing relation exists.
-set_input_delay 0 -clock clk [get_ports {puf_r1_i puf_r2_i puf_r3_i puf_done_i}]
-set_false_path -from [get_ports {puf_r1_i puf_r2_i puf_r3_i puf_done_i}]
+# first flop of a two-flop synchronizer, so no clocked relation and no hold
+# check apply. The capture reads r1..r3 one period after the first
+# synchronized done, so the wires to the synchronizers are bounded (data path
+# only, one period less margin) instead of left unconstrained; the integrator
+# keeps the same bound from the macro to these ports (section 15).
+set macro_outputs [get_ports {puf_r1_i puf_r2_i puf_r3_i puf_done_i}]
+set_input_delay 0 -clock clk $macro_outputs
+set_max_delay -ignore_clock_latency [expr {$clk_period - 500}] -from $macro_outputs -to [all_registers]
+set_false_path -hold -from $macro_outputs

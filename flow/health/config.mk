@@ -15,5 +15,5 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.6
-# Hold repair aims 5 ps above zero, as for the controller.
+# Hold repair aims 5 ps above zero (the controller's flow/config.mk aims 10 ps).
 export HOLD_SLACK_MARGIN = 5

@@ -4,18 +4,37 @@ set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Host, stream, alarm, key acknowledge and reset inputs: 30 % of the period is
-# taken outside the block (the streams and the alarm come from flops of blocks
-# on the same clock).
-set host_inputs [list wb_cyc_i wb_stb_i wb_we_i wb_adr_i* wb_dat_i* wb_sel_i* rst_ni]
-set stream_inputs [list resp_valid_i resp_data_i* resp_last_i rng_valid_i rng_data_i* \
-                     alarm_i key_ack_i]
-set_input_delay [expr {0.3 * $clk_period}] -clock clk [get_ports $host_inputs]
-set_input_delay [expr {0.3 * $clk_period}] -clock clk [get_ports $stream_inputs]
+# Port budgets (the same rules as the controller's flow/sojourn_puf.sdc). The
+# host bus and the reset synchronizer take 30 % of the period outside the
+# block in each direction. Ports wired to another block of this project share
+# the period: a driver's flops must reach the port by 40 % (its output delay
+# is 60 %), so the receiver may take the other 60 % (its input delay is 40 %).
+# Minimum input delay: a same-clock flop's clock-to-output at the fast corner
+# (34 ps for DFFHQNx1 at the smallest slew and load), less margin. Minimum
+# output delay: a receiving flop's hold need at the fast corner (at most about
+# 6 ps), plus margin.
+set host_in_max [expr {0.3 * $clk_period}]
+set host_out_max [expr {0.3 * $clk_period}]
+set block_out_max [expr {0.6 * $clk_period}]
+set block_in_max [expr {0.4 * $clk_period}]
+set in_min 30
+set out_min -10
 
-# Every output is a flop except wb_stall_o and the stream readies (decoded
-# from flops); 30 % is left outside.
-set_output_delay [expr {0.3 * $clk_period}] -clock clk \
-    [get_ports {wb_dat_o* wb_ack_o wb_err_o wb_stall_o irq_o}]
-set_output_delay [expr {0.3 * $clk_period}] -clock clk \
-    [get_ports {resp_ready_o rng_ready_o key_valid_o key_o*}]
+proc constrain_inputs {max_delay min_delay ports} {
+  set_input_delay -max $max_delay -clock clk [get_ports $ports]
+  set_input_delay -min $min_delay -clock clk [get_ports $ports]
+}
+proc constrain_outputs {max_delay min_delay ports} {
+  set_output_delay -max $max_delay -clock clk [get_ports $ports]
+  set_output_delay -min $min_delay -clock clk [get_ports $ports]
+}
+
+constrain_inputs $host_in_max $in_min [list wb_cyc_i wb_stb_i wb_we_i wb_adr_i* wb_dat_i* wb_sel_i* rst_ni]
+constrain_outputs $host_out_max $out_min [list wb_dat_o* wb_ack_o wb_err_o wb_stall_o irq_o]
+
+# The response stream, the rng stream, the health alarm and the key
+# acknowledge come from flops of blocks on the same clock; the stream readies
+# are decoded from flops, the key port is flops.
+constrain_inputs $block_in_max $in_min [list resp_valid_i resp_data_i* resp_last_i rng_valid_i \
+                                          rng_data_i* alarm_i key_ack_i]
+constrain_outputs $block_out_max $out_min [list resp_ready_o rng_ready_o key_valid_o key_o*]

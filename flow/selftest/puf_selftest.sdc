@@ -4,28 +4,54 @@ set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# Host and reset inputs: 30 % of the period is taken outside the block.
-set host_inputs [list wb_cyc_i wb_stb_i wb_we_i wb_adr_i* wb_dat_i* wb_sel_i* rst_ni]
-set_input_delay [expr {0.3 * $clk_period}] -clock clk [get_ports $host_inputs]
+# Port budgets (the same rules as the controller's flow/sojourn_puf.sdc). The
+# host bus and the reset synchronizer take 30 % of the period outside the
+# block in each direction. Ports wired to another block of this project share
+# the period: a driver's flops must reach the port by 40 % (its output delay
+# is 60 %), so the receiver may take the other 60 % (its input delay is 40 %).
+# Minimum input delay: a same-clock flop's clock-to-output at the fast corner
+# (34 ps for DFFHQNx1 at the smallest slew and load), less margin. Minimum
+# output delay: a receiving flop's hold need at the fast corner (at most about
+# 6 ps), plus margin.
+set host_in_max [expr {0.3 * $clk_period}]
+set host_out_max [expr {0.3 * $clk_period}]
+set block_out_max [expr {0.6 * $clk_period}]
+set block_in_max [expr {0.4 * $clk_period}]
+set in_min 30
+set out_min -10
 
-# The controller's macro outputs come from its flops; 30 % is taken by its
-# clock-to-output and wiring. They pass the multiplexer (one AND-OR level) to
-# the macro inputs, which leave 30 % to the macro's setup and wiring.
-set_input_delay [expr {0.3 * $clk_period}] -clock clk \
-    [get_ports {ctrl_challenge_i* ctrl_delay_sel_i ctrl_launch_i}]
-set_output_delay [expr {0.3 * $clk_period}] -clock clk \
-    [get_ports {puf_challenge_o* puf_delay_sel_o puf_launch_o}]
+proc constrain_inputs {max_delay min_delay ports} {
+  set_input_delay -max $max_delay -clock clk [get_ports $ports]
+  set_input_delay -min $min_delay -clock clk [get_ports $ports]
+}
+proc constrain_outputs {max_delay min_delay ports} {
+  set_output_delay -max $max_delay -clock clk [get_ports $ports]
+  set_output_delay -min $min_delay -clock clk [get_ports $ports]
+}
+
+constrain_inputs $host_in_max $in_min [list wb_cyc_i wb_stb_i wb_we_i wb_adr_i* wb_dat_i* wb_sel_i* rst_ni]
+constrain_outputs $host_out_max $out_min [list wb_dat_o* wb_ack_o wb_err_o wb_stall_o irq_o]
 
 # The strap is static from reset on; it is timed as a host input.
-set_input_delay [expr {0.3 * $clk_period}] -clock clk [get_ports selftest_auto_i]
+constrain_inputs $host_in_max $in_min [list selftest_auto_i]
 
-# Every other output is a flop (wb_stall_o a decode of the request).
-set_output_delay [expr {0.3 * $clk_period}] -clock clk \
-    [get_ports {wb_dat_o* wb_ack_o wb_err_o wb_stall_o irq_o}]
-set_output_delay [expr {0.3 * $clk_period}] -clock clk \
-    [get_ports {selftest_busy_o selftest_pass_o selftest_fail_o}]
+# The controller's macro outputs come from its flops and reach these ports by
+# 40 % (its output delay is 60 %). They pass the multiplexer (one AND-OR
+# level) to the macro inputs, which leave 30 % to the macro's setup and
+# wiring: 30 % minus the uncertainty is this block's share of the path.
+constrain_inputs $block_in_max $in_min [list ctrl_challenge_i* ctrl_delay_sel_i ctrl_launch_i]
+constrain_outputs $host_out_max $out_min [list puf_challenge_o* puf_delay_sel_o puf_launch_o]
+
+# The flags are flops that the authentication sequencer takes.
+constrain_outputs $block_out_max $out_min [list selftest_busy_o selftest_pass_o selftest_fail_o]
 
 # The macro's r1..r3 and done are asynchronous to clk_i and reach only the
-# first flop of a two-flop synchronizer: no synchronous timing relation exists.
-set_input_delay 0 -clock clk [get_ports {puf_r1_i puf_r2_i puf_r3_i puf_done_i}]
-set_false_path -from [get_ports {puf_r1_i puf_r2_i puf_r3_i puf_done_i}]
+# first flop of a two-flop synchronizer, so no clocked relation and no hold
+# check apply. The capture reads r1..r3 one period after the first
+# synchronized done, so the wires to the synchronizers are bounded (data path
+# only, one period less margin) instead of left unconstrained; the integrator
+# keeps the same bound from the macro to these ports (section 17).
+set macro_outputs [get_ports {puf_r1_i puf_r2_i puf_r3_i puf_done_i}]
+set_input_delay 0 -clock clk $macro_outputs
+set_max_delay -ignore_clock_latency [expr {$clk_period - 500}] -from $macro_outputs -to [all_registers]
+set_false_path -hold -from $macro_outputs
