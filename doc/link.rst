@@ -871,7 +871,13 @@ cycles; transmitter, receiver, link timers, pending answers and the sequence
 state return to their reset values; a message in flight ends with DISABLED.
 The settings, counters, ISR, the LFSR, the host's unsent TX bytes and the
 frames already in the RX buffers are kept (the frame being received is
-dropped). While EN = 0 nothing is sent or received, the stuck-low check is
+dropped).
+
+A CTRL write that changes ROUTE (legal only while EN reads 0 and no client
+message is under way, section 10.3) empties the TX buffer as TX_CTRL.CLEAR
+does: TX_STATUS.COUNT then reads 0 and DONE is cleared. A message therefore
+carries only bytes written for its own route, and every client message of 1
+to MAX_PAYLOAD bytes is sent whole. While EN = 0 nothing is sent or received, the stuck-low check is
 off, and client messages are taken and end with DISABLED.
 
 13. Performance
@@ -995,7 +1001,8 @@ cycle. "In cycle c+k" means visible k cycles after the input's cycle c. AW is
   ``cli_tx_data_i``, ``cli_tx_last_i``, ``cli_tx_ready_o``,
   ``cli_tx_done_o``, ``cli_tx_status_o``; host ``csr_txb_wr_i`` with
   ``csr_txb_wdata_i[7:0]``, ``csr_txb_send_i``, ``csr_txb_clear_i`` (pulses of
-  legal accesses); ``arq_txb_done_i``, ``arq_txb_status_i``; ``tx_txb_rd_i``,
+  legal accesses; the clear also pulses with a CTRL write that changes ROUTE,
+  section 12); ``arq_txb_done_i``, ``arq_txb_status_i``; ``tx_txb_rd_i``,
   ``tx_txb_rd_idx_i``. Outputs ``txb_arq_ready_o``, ``txb_arq_len_o``,
   ``txb_tx_rd_data_o``, ``txb_all_busy_o`` (TX_STATUS.BUSY),
   ``txb_host_count_o[7:0]``, ``txb_csr_done_o``, ``txb_csr_code_o[3:0]``,

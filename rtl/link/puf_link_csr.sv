@@ -203,8 +203,10 @@ module puf_link_csr
   assign csr_txb_wdata_o = host_csr_req_i.wdata[LINK_BYTE_W-1:0];
   assign csr_txb_send_o  = host_csr_req_i.wr && (host_csr_req_i.sel == LINK_CSR_TX_CTRL) &&
       host_csr_req_i.wdata[0];
-  assign csr_txb_clear_o = host_csr_req_i.wr && (host_csr_req_i.sel == LINK_CSR_TX_CTRL) &&
-      host_csr_req_i.wdata[1];
+  // A ROUTE change empties the TX buffer as CLEAR does, so a message never
+  // carries bytes written for the other route.
+  assign csr_txb_clear_o = (host_csr_req_i.wr && (host_csr_req_i.sel == LINK_CSR_TX_CTRL) &&
+      host_csr_req_i.wdata[1]) || (csr_wr_ctrl && (csr_ctrl_wdata.route != csr_route_q));
   assign csr_rxb_pop_o = host_csr_req_i.rd && (host_csr_req_i.sel == LINK_CSR_RX_DATA);
 
   // Read views.
