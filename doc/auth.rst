@@ -408,6 +408,12 @@ completes it so that the link drops it. The sequencer does not wait in
 TX_WAIT for the strobe of a message it abandoned, but it offers no byte of
 its next message before that strobe (section 7.6).
 
+An end while a message is being taken drops the rest of it: its remaining
+bytes are taken (in IDLE or RX, whenever the stream is ready) and dropped up
+to ``lnk_rx_last_i``, with no DECIDE, so the event's END is the only one and
+no message answers them. The same holds for a message whose first byte the
+ARM dropped in IDLE: a message is parsed only if its first byte was.
+
 7.5 END
 -------
 

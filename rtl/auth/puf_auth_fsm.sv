@@ -167,6 +167,12 @@ module puf_auth_fsm
   logic                            fsm_ev_any;
   logic                            fsm_rx_fire;
   logic                            fsm_rx_capture;
+  logic                            fsm_rx_take;
+  logic                            fsm_rx_first;
+  logic                            fsm_rx_open_q;
+  logic                            fsm_rx_stale_en;
+  logic                            fsm_rx_stale_d;
+  logic                            fsm_rx_stale_q;
   logic                            fsm_tx_fire;
   logic                            fsm_rng_fire;
   logic         [             7:0] fsm_rx_code_byte;
@@ -224,7 +230,33 @@ module puf_auth_fsm
   assign lnk_rx_ready_o = (fsm_state_q == AU_ST_RX) ||
                           ((fsm_state_q == AU_ST_IDLE) && (ROLE_ARM || csr_fsm_cfg_i.en));
   assign fsm_rx_fire = lnk_rx_valid_i && lnk_rx_ready_o;
-  assign fsm_rx_capture = fsm_rx_fire && ((fsm_state_q == AU_ST_RX) || !ROLE_ARM);
+  assign fsm_rx_take = fsm_rx_fire && ((fsm_state_q == AU_ST_RX) || !ROLE_ARM);
+  // A message is parsed only if its first byte was: the rest of one that an
+  // END cut, or that the ARM began to drop in IDLE, is stale, taken and
+  // dropped up to its last byte and never parsed as a message of its own.
+  assign fsm_rx_capture = fsm_rx_take && !fsm_rx_stale_q;
+  assign fsm_rx_first = fsm_rx_fire && !fsm_rx_open_q;
+  assign fsm_rx_stale_en = fsm_rx_fire || (fsm_end && fsm_rx_open_q);
+  assign fsm_rx_stale_d = fsm_rx_fire ? (!lnk_rx_last_i && (fsm_rx_first ? !fsm_rx_take :
+                                                             fsm_rx_stale_q)) : 1'b1;
+
+  // Stream position: open from a transfer without last to the next transfer
+  // with last, whatever the state.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fsm_rx_open_q <= 1'b0;
+    end else if (fsm_rx_fire) begin
+      fsm_rx_open_q <= !lnk_rx_last_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fsm_rx_stale_q <= 1'b0;
+    end else if (fsm_rx_stale_en) begin
+      fsm_rx_stale_q <= fsm_rx_stale_d;
+    end
+  end
 
   // TX stream (section 7.6). The sequencer's own message is offered only in
   // TX, with no cut being completed and no strobe owed; a cut message is
