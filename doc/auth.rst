@@ -492,6 +492,13 @@ the link alone loses its message in flight without a strobe (link
 specification, section 12), and a reset of ``puf_auth`` alone would leave
 an open message in the link; with one reset neither happens.
 
+Port timing (``flow/auth/puf_auth.sdc``): the Wishbone ports and ``rst_ni``
+leave 30 % of the period to the host bus in each direction; the ports to
+other blocks of the project split the period: outputs reach their port by
+40 % of it, inputs may arrive as late as 40 % (``id_h_i`` and
+``provision_en_i`` too). Every input may change 30 ps after the edge, every
+output holds for 10 ps.
+
 8. Key
 ======
 

@@ -643,6 +643,11 @@ c+k" means the output is visible k cycles later (set at the k-th edge).
   with K above the number of repeats.
 * The monitor holds no memory of responses across a disable or reset beyond
   the statistics.
+* Port timing (``flow/health/puf_health.sdc``): the Wishbone ports and
+  ``rst_ni`` leave 30 % of the period to the host bus in each direction; the
+  ports to other blocks of the project split the period: outputs reach their
+  port by 40 % of it, inputs may arrive as late as 40 %. Every input may
+  change 30 ps after the edge, every output holds for 10 ps.
 
 16. Verification notes
 ======================

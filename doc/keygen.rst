@@ -1112,6 +1112,12 @@ stream.
 * A CTRL write that starts a command and the command's first phase are one
   cycle apart (the start cycle, section 10.1); a host that polls STATUS sees
   BUSY from the first read after the write.
+* Port timing (``flow/keygen/puf_keygen.sdc``): the Wishbone ports and
+  ``rst_ni`` leave 30 % of the period to the host bus in each direction; the
+  ports to other blocks of the project split the period: outputs reach their
+  port by 40 % of it, inputs may arrive as late as 40 %. Every input may
+  change 30 ps after the edge, every output holds for 10 ps. The rng stream's
+  source is timed as such a block.
 
 18. Unit interfaces
 ===================

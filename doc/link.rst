@@ -1063,6 +1063,13 @@ cycle. "In cycle c+k" means visible k cycles after the input's cycle c. AW is
   the other's DATA frame competes after each ACK and wins or backs off by the
   collision rule.
 * The RAM arrays are not cleared by reset (section 12).
+* Port timing (``flow/link/puf_link.sdc``): the Wishbone ports and ``rst_ni``
+  leave 30 % of the period to the host bus in each direction; the ports to
+  other blocks of the project split the period: outputs reach their port by
+  40 % of it, inputs may arrive as late as 40 %. Every input may change 30 ps
+  after the edge, every output holds for 10 ps. ``link_tx_o`` and
+  ``link_oe_o`` leave 30 % to the PHY; ``link_rx_i`` is asynchronous and has
+  no hold check.
 
 17. Verification notes
 ======================
