@@ -360,8 +360,8 @@ the run-control requests of a CTRL write accepted in cycle A:
 * A run ends at the edge closing the cycle in which HALT executes, an error is
   raised (own decode, ``stage_seq_error_i``, ``asm_seq_push_overflow_i``) or
   ``csr_seq_abort_i`` is high while running. ``seq_csr_done_o`` (HALT) or ``seq_csr_error_o`` is a
-  combinational strobe in that cycle, RUNNING falls and the code and PC latch at
-  that edge.
+  combinational strobe in that cycle, RUNNING falls and, for an error, ERR_CODE
+  and ERR_PC latch at that edge.
 * ``seq_all_zeroize_o`` is a flop, high for the one cycle after the run ends
   (it fans out to every datapath flop). Units clear at the edge closing that
   cycle: stage_ctrl and eval_ctrl return to idle (launch falls), tlri clears its
@@ -418,7 +418,8 @@ stage_ctrl checks for room before it launches the first evaluation of each
 stage-2 bit, so every final bit is accepted when its decision is made.
 
 A newly committed word becomes visible to the host (level, empty, FIFO
-interrupt) one cycle after the commit edge.
+interrupt) one cycle after the commit edge: a STATUS read accepted in the cycle
+right after the commit edge still returns the old level.
 
 The FIFO's RAM read port reads only when the head word can change: at a pop
 (the next read pointer) and while the FIFO shows no committed word (a word may
@@ -485,6 +486,9 @@ On an engine error: the code and PC latch (until the next START), the ERROR
 interrupt cause sets, pending words are discarded, the datapath is zeroized
 and the engine stops. ABORT in the same cycle as another error wins.
 
+ERR_CODE and ERR_PC read 0 after a run that ended by HALT. After PC_OVERFLOW,
+STATUS.PC shows PROG_DEPTH - 1 and ERR_PC shows PROG_DEPTH.
+
 10. Shared definitions (``rtl/puf_pkg.sv``)
 ===========================================
 
@@ -523,7 +527,9 @@ registered, in the cycle after acceptance, in order; back-to-back requests at
 full rate. ``wb_stall_o`` is high only in the first cycle of a program-memory
 read while idle (the synchronous RAM needs that cycle to present the word); all
 other requests are accepted at once. ``wb_dat_o`` is a flop: the read data of
-an ACKed read, 0 otherwise.
+an ACKed read, 0 otherwise. A read accepted in cycle A returns the register
+values of cycle A: an update at the edge closing cycle A is seen only by a
+later read.
 
 Every write must be a full word (``sel = 4'hF``); any other ``sel`` on a write
 is answered with ERR and has no effect. Reads ignore ``sel``.
@@ -558,6 +564,8 @@ offset        name            access  fields (reset value 0 unless noted)
 0x400 + 4i    PROG[i]         RW      i < PROG_DEPTH
 ============  ==============  ======  =========================================================
 
+Bits outside the listed fields read 0 and are ignored on write.
+
 CTRL write while idle: START starts a run (ABORT is ignored); LOCK sets. While
 busy (section 7.3): a write with START set is ERR (no effect at all); otherwise
 ABORT aborts the run (error ABORTED) and LOCK sets. START and ABORT reach the
@@ -587,7 +595,9 @@ locked device must still answer each fresh challenge of a verifier.
 next-state values, so it rises in the same cycle as the DONE or ERROR status
 bit; the live FIFO cause reaches it one cycle after the level crosses the
 threshold. DONE sets
-when a run ends by HALT, ERROR when it ends by an error (ABORTED included).
+when a run ends by HALT, ERROR when it ends by an error (ABORTED included). An
+event in the cycle of its clear wins: a DONE or ERROR set at the edge of a
+write-1-to-clear of that bit stays set.
 
 13. Reset and zeroization
 =========================
@@ -618,8 +628,9 @@ error, at abort and at reset. Only committed final responses leave the block.
 * Reliability: with the delay model tuned to a bare-arbiter reliability of
   95.81 % and delay 12, final responses reach 95 % reliability with under 35 %
   of the evaluations that pure voting needs.
-* GSAC: noise off, delay 12, 100 challenges at each flip count 2 .. 64: mean
-  response flip probability within 0.05 of 0.5.
+* GSAC: noise off, delay 12, 100 challenges at each flip count 2 .. 64
+  (section 17.4): the mean response flip probability of every flip count, and
+  the mean of those 63 means, within 0.05 of 0.5.
 
 14.1 Timeline of the 1,040-cycle program
 ----------------------------------------
@@ -802,8 +813,7 @@ single-cycle strobe is active for exactly one cycle.
   (combinational: ROUTE = 1, a committed word visible, and the output register
   empty or taken at this edge); ``resp_valid_o, resp_ready_i, resp_data_o,
   resp_last_o`` (the output register, section 8.1; with ``resp_valid_o`` low,
-  data and last hold the last word taken, 0 after reset). Only ROUTE bit 0 is
-  stored; the other bits read 0.
+  data and last hold the last word taken, 0 after reset).
 
 17. Verification
 ================
@@ -880,8 +890,8 @@ event port reports it (0 for a faulted evaluation, which sends no event);
 * Every bench has a cycle watchdog, runs with assertions on and from random
   initial state (``+verilator+rand+reset+2``).
 
-17.4 Reliability measurement
-----------------------------
+17.4 Reliability and GSAC measurement
+-------------------------------------
 
 The reliability target of section 14 is measured on the C model by
 ``make test`` (the model's ``measure`` command):
@@ -921,3 +931,18 @@ The reliability target of section 14 is measured on the C model by
   threads. Evaluations skip the Gaussian where sqrt(-2 ln u1) bounds the noise
   below every threshold; they are equal to those of section 17.1 draw for draw
   (the model self-test compares the two).
+
+The GSAC target of section 14 is measured by the same command, with the
+program above at VOTE OFF (E = 0, V = 1) and ``sigma_noise`` = 0:
+
+* Sample: 10 chips; chip c (0 .. 9) has ``chip_seed`` 0x65AC1000 + c. One
+  splitmix64 generator, seeded with 0x65AC0000, serves the whole measurement,
+  flip count 2 to 64 in turn, 100 pairs per flip count. Pair j draws a
+  challenge C (two draws, the first being the challenge; an all-zero one is
+  drawn again), then its f flipped positions, distinct: starting from the list
+  0 .. 63, for k = 0 .. f-1 one draw d swaps entries k and
+  k + (d mod (64 - k)), and the first f entries are the positions. If C with
+  those bits flipped is all zero, the positions are drawn again. Pair j runs
+  on chip j mod 10, once with C and once with C flipped.
+* Flip probability of a pair: the fraction of the 64 final bits that differ.
+  The mean of a flip count is over its 100 pairs.
