@@ -540,7 +540,9 @@ All link timers count whole bit periods of the node's own BIT_CYCLES, with
   frame, the cycle of its last middle edge) is the first cycle counted, and
   after the node's own frame the release cycle is: ``idle >= n`` first holds
   ``n x BIT_CYCLES`` cycles after the edge's cycle (``n x BIT_CYCLES + H2``
-  after the last middle edge's), or after the release.
+  after the last middle edge's), or after the release. The count is 0 at
+  reset and while CTRL.EN = 0, so the first attempt after enabling waits
+  TURNAROUND bit periods of idle line.
 * **ACK timer**: bit periods since the node's own DATA frame ended (the line
   released), the release cycle the first counted. An ACK timeout is
   ``ACK timer >= ACK_TIMEOUT`` in a cycle in which the receiver is not
