@@ -644,6 +644,8 @@ offset          name         access  fields (reset value 0 unless noted)
                                      all eight (section 15.1)
 ==============  ===========  ======  ==========================================================
 
+Bits outside the listed fields read 0 and are ignored on write.
+
 11.3 Wishbone ERR cases
 -----------------------
 
