@@ -121,8 +121,9 @@ The cycle-level rules below make section 4 precise; they add nothing to it.
   them (with ROUTE = 0 the same bytes are read through RX_DATA instead).
   Back-to-back transfers run at one byte per cycle, across the end of one
   frame into the next.
-* ROUTE changes only while CTRL.EN = 0 (section 10.3), so a message never
-  changes route while in flight.
+* ROUTE changes only while CTRL.EN = 0 and no message is partly taken
+  (section 10.3), so a message never changes route while in flight and a
+  delivered frame goes whole to one route.
 
 5. Line code and frame waveform
 ===============================
@@ -834,7 +835,11 @@ An ERR has no effect at all. A request is answered with ERR when it is:
   RX_STATUS, the counters, RX_BAUD);
 * a write to a link setting (``RW *``) while CTRL.EN reads 1, or a CTRL write
   that changes ROUTE or OD while CTRL.EN reads 1, or that changes ROUTE while
-  TX_STATUS.BUSY (a client message under way while disabled);
+  a message is partly taken: TX_STATUS.BUSY (a message under way while
+  disabled), a client TX transfer in the write's cycle (the message is in
+  flight from its first transfer, section 4.1), or an RX frame of which some
+  but not all bytes have been taken (RX_STATUS.REMAINING below LENGTH, or a
+  client RX transfer in the write's cycle that is not the frame's last);
 * a write of an illegal value: BIT_CYCLES below 16, PREAMBLE below 8,
   TURNAROUND below 2, ACK_TIMEOUT 0, STUCK_LIMIT below 2 (only the field bits
   are checked);
@@ -875,8 +880,8 @@ The settings, counters, ISR, the LFSR, the host's unsent TX bytes and the
 frames already in the RX buffers are kept (the frame being received is
 dropped).
 
-A CTRL write that changes ROUTE (legal only while EN reads 0 and no client
-message is under way, section 10.3) empties the TX buffer as TX_CTRL.CLEAR
+A CTRL write that changes ROUTE (legal only while EN reads 0 and no message
+is partly taken, section 10.3) empties the TX buffer as TX_CTRL.CLEAR
 does: TX_STATUS.COUNT then reads 0 and DONE is cleared. A message therefore
 carries only bytes written for its own route, and every client message of 1
 to MAX_PAYLOAD bytes is sent whole. While EN = 0 nothing is sent or received, the stuck-low check is
@@ -1007,6 +1012,7 @@ cycle. "In cycle c+k" means visible k cycles after the input's cycle c. AW is
   section 12); ``arq_txb_done_i``, ``arq_txb_status_i``; ``tx_txb_rd_i``,
   ``tx_txb_rd_idx_i``. Outputs ``txb_arq_ready_o``, ``txb_arq_len_o``,
   ``txb_tx_rd_data_o``, ``txb_all_busy_o`` (TX_STATUS.BUSY),
+  ``txb_host_open_o`` (BUSY or a client transfer in this cycle),
   ``txb_host_count_o[7:0]``, ``txb_csr_done_o``, ``txb_csr_code_o[3:0]``,
   ``txb_csr_length_evt_o``, ``txb_csr_tx_done_o`` (pulses). Holds the TX
   frame RAM (``puf_ram_1r1w``, 8 x 2^AW).
@@ -1018,14 +1024,17 @@ cycle. "In cycle c+k" means visible k cycles after the input's cycle c. AW is
   ``cli_rx_data_o``, ``cli_rx_last_o``; ``csr_rxb_pop_i`` (an RX_DATA read
   accepted). Outputs ``rxb_arq_claimed_o``, ``rxb_all_frames_o[1:0]``,
   ``rxb_csr_len_o[7:0]``, ``rxb_csr_remaining_o[7:0]``,
-  ``rxb_csr_data_o[7:0]``, ``rxb_csr_last_o``. Holds the RX RAM
+  ``rxb_csr_data_o[7:0]``, ``rxb_csr_last_o``, ``rxb_host_open_o`` (the
+  oldest frame partly taken, or a client transfer in this cycle that is not
+  its last). Holds the RX RAM
   (``puf_ram_1r1w``, 8 x 2^(AW+1), one half per buffer). The oldest frame's
   next byte is always in the RAM's read register, so RX_DATA and the client
   stream need no wait state.
 
 ``puf_link_host_if`` (parameter MAX_PAYLOAD)
   ``wb_*``; ERR inputs ``csr_host_ctrl_i`` (``link_ctrl_reg_t``),
-  ``txb_all_busy_i``, ``txb_host_count_i``, ``rxb_all_frames_i``;
+  ``txb_all_busy_i``, ``txb_host_open_i``, ``txb_host_count_i``,
+  ``rxb_all_frames_i``, ``rxb_host_open_i``;
   ``host_csr_req_o`` (``link_csr_req_t``, legal accesses only,
   combinational), ``csr_host_rdata_i``. Makes every decision of section 10.3.
 

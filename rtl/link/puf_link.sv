@@ -86,6 +86,7 @@ module puf_link
   logic           [LINK_BYTE_W-1:0] txb_arq_len;
   logic           [LINK_BYTE_W-1:0] txb_tx_rd_data;
   logic                             txb_all_busy;
+  logic                             txb_host_open;
   logic           [LINK_BYTE_W-1:0] txb_host_count;
   logic                             txb_csr_done;
   link_err_e                        txb_csr_code;
@@ -98,6 +99,7 @@ module puf_link
   logic           [LINK_BYTE_W-1:0] rxb_csr_remaining;
   logic           [LINK_BYTE_W-1:0] rxb_csr_data;
   logic                             rxb_csr_last;
+  logic                             rxb_host_open;
 
   puf_link_host_if #(
       .MAX_PAYLOAD(MAX_PAYLOAD)
@@ -116,8 +118,10 @@ module puf_link
       .wb_stall_o      (wb_stall_o),
       .csr_host_ctrl_i (csr_host_ctrl),
       .txb_all_busy_i  (txb_all_busy),
+      .txb_host_open_i (txb_host_open),
       .txb_host_count_i(txb_host_count),
       .rxb_all_frames_i(rxb_all_frames),
+      .rxb_host_open_i (rxb_host_open),
       .host_csr_req_o  (host_csr_req),
       .csr_host_rdata_i(csr_host_rdata)
   );
@@ -277,6 +281,7 @@ module puf_link
       .txb_arq_len_o       (txb_arq_len),
       .txb_tx_rd_data_o    (txb_tx_rd_data),
       .txb_all_busy_o      (txb_all_busy),
+      .txb_host_open_o     (txb_host_open),
       .txb_host_count_o    (txb_host_count),
       .txb_csr_done_o      (txb_csr_done),
       .txb_csr_code_o      (txb_csr_code),
@@ -306,7 +311,8 @@ module puf_link
       .rxb_csr_len_o      (rxb_csr_len),
       .rxb_csr_remaining_o(rxb_csr_remaining),
       .rxb_csr_data_o     (rxb_csr_data),
-      .rxb_csr_last_o     (rxb_csr_last)
+      .rxb_csr_last_o     (rxb_csr_last),
+      .rxb_host_open_o    (rxb_host_open)
   );
 
 endmodule

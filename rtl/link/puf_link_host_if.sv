@@ -28,8 +28,10 @@ module puf_link_host_if
     input  link_ctrl_reg_t                   csr_host_ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                             txb_all_busy_i,
+    input  logic                             txb_host_open_i,
     input  logic           [LINK_BYTE_W-1:0] txb_host_count_i,
     input  logic           [            1:0] rxb_all_frames_i,
+    input  logic                             rxb_host_open_i,
     // CSR block
     output link_csr_req_t                    host_csr_req_o,
     input  logic           [LINK_WORD_W-1:0] csr_host_rdata_i
@@ -179,7 +181,9 @@ module puf_link_host_if
                                    (host_ctrl_wdata.open_drain != csr_host_ctrl_i.open_drain))) begin
           host_wr_err = 1'b1;
         end
-        if (txb_all_busy_i && (host_ctrl_wdata.route != csr_host_ctrl_i.route)) begin
+        // A message keeps one route from its first byte to its last.
+        if ((txb_host_open_i || rxb_host_open_i) &&
+            (host_ctrl_wdata.route != csr_host_ctrl_i.route)) begin
           host_wr_err = 1'b1;
         end
       end

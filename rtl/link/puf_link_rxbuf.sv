@@ -29,7 +29,8 @@ module puf_link_rxbuf
     output logic [LINK_BYTE_W-1:0] rxb_csr_len_o,
     output logic [LINK_BYTE_W-1:0] rxb_csr_remaining_o,
     output logic [LINK_BYTE_W-1:0] rxb_csr_data_o,
-    output logic                   rxb_csr_last_o
+    output logic                   rxb_csr_last_o,
+    output logic                   rxb_host_open_o
 );
 
   localparam int unsigned DEPTH = 2 ** (AW + 1);
@@ -129,14 +130,21 @@ module puf_link_rxbuf
     end
   end
 
-  assign cli_rx_valid_o      = csr_rxb_route_i && (rxb_frames_q != '0);
-  assign cli_rx_data_o       = rxb_rd_data;
-  assign cli_rx_last_o       = rxb_last;
-  assign rxb_arq_claimed_o   = rxb_claimed_q;
-  assign rxb_all_frames_o    = rxb_frames_q;
-  assign rxb_csr_len_o       = (rxb_frames_q != '0) ? rxb_head_len : '0;
+  assign cli_rx_valid_o = csr_rxb_route_i && (rxb_frames_q != '0);
+  assign cli_rx_data_o = rxb_rd_data;
+  assign cli_rx_last_o = rxb_last;
+  assign rxb_arq_claimed_o = rxb_claimed_q;
+  assign rxb_all_frames_o = rxb_frames_q;
+  assign rxb_csr_len_o = (rxb_frames_q != '0) ? rxb_head_len : '0;
   assign rxb_csr_remaining_o = (rxb_frames_q != '0) ? (rxb_head_len - rxb_rd_idx_q) : '0;
-  assign rxb_csr_data_o      = (rxb_frames_q != '0) ? rxb_rd_data : '0;
-  assign rxb_csr_last_o      = rxb_last;
+  assign rxb_csr_data_o = (rxb_frames_q != '0) ? rxb_rd_data : '0;
+  assign rxb_csr_last_o = rxb_last;
+
+  // The oldest frame is partly taken, or becomes so with this cycle's client
+  // transfer: a ROUTE change now would hand its rest to the other route as if
+  // it were a whole frame. A host pop never shares a cycle with a CTRL write,
+  // so it is left out (and with it a loop through the host's ERR decision).
+  assign rxb_host_open_o = (rxb_rd_idx_q != '0) ||
+      (csr_rxb_route_i && cli_rx_ready_i && (rxb_frames_q != '0) && !rxb_last);
 
 endmodule

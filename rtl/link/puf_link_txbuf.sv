@@ -32,6 +32,7 @@ module puf_link_txbuf
     output logic      [LINK_BYTE_W-1:0] txb_arq_len_o,
     output logic      [LINK_BYTE_W-1:0] txb_tx_rd_data_o,
     output logic                        txb_all_busy_o,
+    output logic                        txb_host_open_o,
     output logic      [LINK_BYTE_W-1:0] txb_host_count_o,
     output logic                        txb_csr_done_o,
     output link_err_e                   txb_csr_code_o,
@@ -169,6 +170,9 @@ module puf_link_txbuf
   assign txb_arq_ready_o      = txb_ready_q;
   assign txb_arq_len_o        = txb_count_q;
   assign txb_all_busy_o       = txb_busy_q;
+  // A message is open from the cycle of its first transfer (section 4.1),
+  // one cycle before BUSY shows it: no ROUTE change may split it.
+  assign txb_host_open_o      = txb_busy_q || txb_cli_xfer;
   assign txb_host_count_o     = txb_count_q;
   assign txb_csr_done_o       = txb_host_done_q;
   assign txb_csr_code_o       = txb_host_code_q;
