@@ -878,14 +878,14 @@ cycles; transmitter, receiver, link timers, pending answers and the sequence
 state return to their reset values; a message in flight ends with DISABLED.
 The settings, counters, ISR, the LFSR, the host's unsent TX bytes and the
 frames already in the RX buffers are kept (the frame being received is
-dropped).
+dropped). While EN = 0 nothing is sent or received, the stuck-low check is
+off, and client messages are taken and end with DISABLED.
 
 A CTRL write that changes ROUTE (legal only while EN reads 0 and no message
-is partly taken, section 10.3) empties the TX buffer as TX_CTRL.CLEAR
-does: TX_STATUS.COUNT then reads 0 and DONE is cleared. A message therefore
+is partly taken, section 10.3) empties the TX buffer as TX_CTRL.CLEAR does:
+TX_STATUS.COUNT then reads 0 and DONE is cleared. A message therefore
 carries only bytes written for its own route, and every client message of 1
-to MAX_PAYLOAD bytes is sent whole. While EN = 0 nothing is sent or received, the stuck-low check is
-off, and client messages are taken and end with DISABLED.
+to MAX_PAYLOAD bytes is sent whole.
 
 13. Performance
 ===============
