@@ -1,8 +1,8 @@
 // Bound checker of puf_auth_fsm: stream handshakes (TX held until taken, no
 // half message, lengths, cut filler, one message in flight until its strobe,
-// rng and RX ready only in their states), the session key only after a
-// matching compare, a one-cycle compare of all 256 bits, and the key port
-// acknowledge (authentication specification 7, 7.6, 10). Simulation, formal.
+// rng and RX ready only in their states, a DECIDE only on a whole message),
+// the session key only after a matching compare, a one-cycle compare of all
+// 256 bits, the key port acknowledge (specification 7, 7.4, 7.6, 10).
 module puf_auth_fsm_chk
   import puf_auth_pkg::*;
 #(
@@ -19,7 +19,9 @@ module puf_auth_fsm_chk
     input logic        [         7:0] lnk_tx_data_o,
     input logic                       lnk_tx_last_o,
     input logic                       lnk_tx_done_i,
+    input logic                       lnk_rx_valid_i,
     input logic                       lnk_rx_ready_o,
+    input logic                       lnk_rx_last_i,
     input logic                       rng_ready_o,
     // Ignored in the ARM role.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -51,6 +53,11 @@ module puf_auth_fsm_chk
   logic       chk_in_flight_q;
   logic       chk_matched_q;
   logic       chk_compare_kind;
+  logic       chk_rx_xfer;
+  logic       chk_rx_open_q;
+  logic       chk_rx_parsing;
+  logic       chk_rx_parsed_q;
+  logic       chk_rx_whole;
 
   // A message is in flight from its last byte's transfer to its strobe,
   // also when the sequencer abandoned it (section 7.6).
@@ -144,6 +151,35 @@ module puf_auth_fsm_chk
   ) |-> chk_open_q && $past(
       fsm_state_q == AU_ST_TX
   ) && (fsm_state_q == AU_ST_END));
+  // RX stream position, kept apart from the sequencer's own flags: a message
+  // may be parsed only if its first byte was taken where messages are parsed
+  // (RX, or IDLE at the HEAD) and no END came before its last (section 7.4).
+  assign chk_rx_xfer = lnk_rx_valid_i && lnk_rx_ready_o;
+  assign chk_rx_parsing = (fsm_state_q == AU_ST_RX) || (!ROLE_ARM && (fsm_state_q == AU_ST_IDLE));
+  assign chk_rx_whole = chk_rx_xfer && lnk_rx_last_i &&
+                        (chk_rx_open_q ? chk_rx_parsed_q : chk_rx_parsing);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_rx_open_q   <= 1'b0;
+      chk_rx_parsed_q <= 1'b0;
+    end else begin
+      if (chk_rx_xfer) begin
+        chk_rx_open_q <= !lnk_rx_last_i;
+      end
+      if (chk_rx_xfer && !chk_rx_open_q) begin
+        chk_rx_parsed_q <= chk_rx_parsing;
+      end else if (fsm_state_q == AU_ST_END) begin
+        chk_rx_parsed_q <= 1'b0;
+      end
+    end
+  end
+
+  a_decide_on_whole_message :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (fsm_state_q != AU_ST_DECIDE) ##1 (fsm_state_q == AU_ST_DECIDE) |-> $past(
+      chk_rx_whole
+  ));
   a_one_message_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni) chk_in_flight_q |-> !lnk_tx_valid_o);
   a_rng_ready_state :
