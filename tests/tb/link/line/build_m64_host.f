@@ -6,6 +6,7 @@
 +define+TB_LINK_REGS
 +define+TB_LINK_HOST_ROUTE
 +define+TB_LINK_ROUTE_IDLE
++define+TB_LINK_ROUTE_CLEAR
 +define+TB_LINK_IRQ
 +define+TB_LINK_DISABLE
 rtl/puf_ram_1r1w.sv

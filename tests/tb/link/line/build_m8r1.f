@@ -9,6 +9,7 @@
 +define+TB_LINK_COLLISION
 +define+TB_LINK_STUCK
 +define+TB_LINK_HOST_ROUTE
++define+TB_LINK_ROUTE_CLEAR
 rtl/puf_ram_1r1w.sv
 rtl/link/puf_link_pkg.sv
 rtl/link/puf_link_host_if.sv

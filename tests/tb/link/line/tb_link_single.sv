@@ -1334,6 +1334,178 @@ module tb_link_single
   endtask
 `endif
 
+`ifdef TB_LINK_ROUTE_CLEAR
+  // A CTRL write that changes ROUTE (only while EN reads 0, section 10.3)
+  // empties the TX buffer as TX_CTRL.CLEAR does (section 12): COUNT and DONE
+  // read 0, a client message carries only its own bytes and every client
+  // message of 1 .. MAX_PAYLOAD bytes is sent whole, also with host bytes
+  // left unsent before the change; the way back empties the buffer too, and
+  // a disable that keeps ROUTE keeps the host's unsent bytes.
+  task automatic test_route_clear();
+    int unsigned delta[int];
+    wire_frame_t frame;
+    bytes_t payload;
+    bytes_t leftover;
+    bit seq;
+    bit sync;
+    int unsigned short_length = MAX_PAYLOAD < 8 ? MAX_PAYLOAD : 8;
+    int unsigned long_length = MAX_PAYLOAD < 62 ? MAX_PAYLOAD : 62;
+    int unsigned few_length = MAX_PAYLOAD < 5 ? MAX_PAYLOAD : 5;
+    bit_cycles = 16;
+    peer_bit_cycles = 16;
+    preamble = 8;
+    filter = 1;
+    turnaround = 2;
+    ack_timeout = 48;
+    retry_limit = 3;
+    route = 1'b0;
+    od_mode = 1'b0;
+    configure();  // CTRL = EN: host route, push-pull
+    snapshot();
+
+    // Host bytes written and neither sent nor cleared; a disable keeps them.
+    leftover = '{8'hA0, 8'hA1, 8'hA2};
+    /*verilator unroll_disable*/
+    foreach (leftover[i]) reg_write(REG_TX_DATA, {24'h0, leftover[i]});
+    expect_reg(REG_TX_STATUS, leftover.size(), "TX_STATUS with three unsent host bytes", 32'hF3FF);
+    reg_write(REG_CTRL, 32'h0);
+    expect_reg(REG_TX_STATUS, leftover.size(), "TX_STATUS.COUNT after the disable", 32'hFF);
+    // EN and ROUTE 1 in one write: legal, as EN reads 0; it empties the buffer.
+    reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE);
+    route = 1'b1;
+    expect_reg(REG_TX_STATUS, 0, "TX_STATUS after the change to ROUTE 1", 32'h3FF);
+    // The client's message is its DATA frame's whole payload (after the SYNC
+    // exchange: the disable reset SEQ to 0 and SYNC to 1).
+    seq = 1'b0;
+    sync = 1'b1;
+    payload = random_bytes(short_length);
+    client_send(payload);
+    expect_message(seq, sync, payload, $sformatf(
+                   "client message of %0d bytes after host bytes left unsent", short_length),
+                   frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+    expect_status(0, $sformatf("client message of %0d bytes after the ROUTE change", short_length));
+    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_ACKED]  = 1;
+    expect_counts(delta, "client message after the ROUTE change");
+    delta.delete();
+
+    // A client message taken while disabled ends DISABLED; the way back to
+    // ROUTE 0 leaves COUNT 0, and the host's next message carries only the
+    // bytes written after it.
+    reg_write(REG_CTRL, CTRL_ROUTE);
+    client_send(random_bytes(few_length));
+    expect_status(CODE_DISABLED, "client message taken while disabled", 40.0 * period_ns());
+    reg_write(REG_CTRL, 32'h0);
+    route = 1'b0;
+    expect_reg(REG_TX_STATUS, 0, "TX_STATUS after the change back to ROUTE 0", 32'h3FF);
+    reg_write(REG_CTRL, CTRL_EN);
+    payload = random_bytes(2);
+    /*verilator unroll_disable*/
+    foreach (payload[i]) reg_write(REG_TX_DATA, {24'h0, payload[i]});
+    expect_reg(REG_TX_STATUS, payload.size(), "TX_STATUS.COUNT after the way back", 32'hFF);
+    reg_write(REG_TX_CTRL, 32'h1);
+    seq  = 1'b0;
+    sync = 1'b1;
+    expect_message(seq, sync, payload, "host message after the way back to ROUTE 0", frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+    wait_cycles(10 + 3 * bit_cycles);
+    expect_reg(REG_TX_STATUS, 32'h200, "TX_STATUS done after the host message", 32'hF3FF);
+    delta[CODE_DISABLED] = 1;
+    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_ACKED]  = 1;
+    expect_counts(delta, "the way back to ROUTE 0");
+    delta.delete();
+
+    // DONE set and unsent host bytes: the change to ROUTE 1 clears both, and
+    // a long client message fits (it would not with the host's bytes in
+    // front of it).
+    leftover = random_bytes(MAX_PAYLOAD < 3 ? MAX_PAYLOAD : 3);
+    /*verilator unroll_disable*/
+    foreach (leftover[i]) reg_write(REG_TX_DATA, {24'h0, leftover[i]});
+    expect_reg(REG_TX_STATUS, 32'h200 | leftover.size(), "TX_STATUS with DONE and unsent bytes",
+               32'hF3FF);
+    reg_write(REG_CTRL, 32'h0);
+    reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE);
+    route = 1'b1;
+    expect_reg(REG_TX_STATUS, 0, "TX_STATUS (COUNT, DONE) after the change", 32'h3FF);
+    seq = 1'b0;
+    sync = 1'b1;
+    payload = random_bytes(long_length);
+    client_send(payload);
+    expect_message(seq, sync, payload, $sformatf("long client message (%0d bytes)", long_length),
+                   frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+    expect_status(0, $sformatf("client message of %0d bytes after the ROUTE change", long_length));
+    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_ACKED]  = 1;
+    expect_counts(delta, "long client message after the ROUTE change");
+    delta.delete();
+
+    // A full TX buffer of host bytes, then a client message of MAX_PAYLOAD.
+    reg_write(REG_CTRL, CTRL_ROUTE);
+    reg_write(REG_CTRL, 32'h0);
+    route = 1'b0;
+    expect_reg(REG_TX_STATUS, 0, "TX_STATUS after the second way back", 32'h3FF);
+    reg_write(REG_CTRL, CTRL_EN);
+    leftover = random_bytes(MAX_PAYLOAD);
+    /*verilator unroll_disable*/
+    foreach (leftover[i]) reg_write(REG_TX_DATA, {24'h0, leftover[i]});
+    expect_reg(REG_TX_STATUS, MAX_PAYLOAD, "TX_STATUS with a full buffer of host bytes", 32'hFF);
+    reg_write(REG_CTRL, 32'h0);
+    reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE);
+    route = 1'b1;
+    expect_reg(REG_TX_STATUS, 0, "TX_STATUS after the change from a full buffer", 32'h3FF);
+    seq = 1'b0;
+    sync = 1'b1;
+    payload = random_bytes(MAX_PAYLOAD);
+    client_send(payload);
+    expect_message(seq, sync, payload, "client message of MAX_PAYLOAD bytes after a full buffer",
+                   frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+    expect_status(0, "client message of MAX_PAYLOAD bytes after the ROUTE change");
+    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_ACKED]  = 1;
+    expect_counts(delta, "MAX_PAYLOAD client message after the ROUTE change");
+    delta.delete();
+
+    // A disable that keeps ROUTE keeps the host's unsent bytes (section 12),
+    // also across a CTRL write that changes only OD: SEND then sends exactly
+    // those bytes.
+    reg_write(REG_CTRL, CTRL_ROUTE);
+    reg_write(REG_CTRL, 32'h0);
+    route = 1'b0;
+    reg_write(REG_CTRL, CTRL_EN);
+    payload = random_bytes(few_length);
+    /*verilator unroll_disable*/
+    foreach (payload[i]) reg_write(REG_TX_DATA, {24'h0, payload[i]});
+    reg_write(REG_CTRL, 32'h0);
+    expect_reg(REG_TX_STATUS, payload.size(), "TX_STATUS.COUNT while disabled", 32'hFF);
+    od_mode = 1'b1;
+    reg_write(REG_CTRL, CTRL_OD);
+    expect_reg(REG_TX_STATUS, payload.size(), "TX_STATUS.COUNT after an OD-only write", 32'hFF);
+    od_mode = 1'b0;
+    reg_write(REG_CTRL, 32'h0);
+    reg_write(REG_CTRL, CTRL_EN);
+    expect_reg(REG_TX_STATUS, payload.size(), "TX_STATUS.COUNT after the disable", 32'hFF);
+    reg_write(REG_TX_CTRL, 32'h1);
+    seq  = 1'b0;
+    sync = 1'b1;
+    expect_message(seq, sync, payload, "host bytes kept across a disable", frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+    wait_cycles(10 + 3 * bit_cycles);
+    expect_reg(REG_TX_STATUS, 32'h200, "TX_STATUS done after the kept bytes", 32'hF3FF);
+    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_ACKED]  = 1;
+    expect_counts(delta, "host bytes kept across a disable");
+  endtask
+`else
+  task automatic test_route_clear();
+    fail(
+        "test route_clear is not built in this variant (its build file defines TB_LINK_ROUTE_CLEAR)");
+  endtask
+`endif
+
 `ifdef TB_LINK_TYPES
   // Frame types: NAK and retransmit, ACK of the other SEQ, FORMAT errors,
   // bad CRC on DATA and on ACK, ACK outside the wait.
@@ -2862,6 +3034,7 @@ module tb_link_single
       "back_to_back": test_back_to_back();
       "host_route": test_host_route();
       "route_idle": test_route_idle();
+      "route_clear": test_route_clear();
       "types": test_types();
       "duplicates": test_duplicates();
       "lost_ack": test_lost_ack();
