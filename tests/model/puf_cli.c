@@ -9,6 +9,7 @@
 #include <math.h>
 #include <pthread.h>
 #include <sched.h>
+#include <stdatomic.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -126,6 +127,7 @@ static double tune_sigma(void) {
 static int g_rel_chips = 128;
 static int g_rel_chals = 24;
 static int g_threads = 1;
+static atomic_long g_run_errors; /* model runs that ended in an error */
 
 typedef struct {
   double reliability; /* mean fraction of agreeing response bits */
@@ -157,6 +159,7 @@ static int run_response(pm_run_t *r, uint32_t *w0, uint32_t *w1) {
   pm_run_exec(r);
   if (r->err != PM_ERR_NONE || r->num_words != 2) {
     printf("INFO model run error %s\n", pm_err_name(r->err));
+    atomic_fetch_add(&g_run_errors, 1);
     return 0;
   }
   *w0 = r->words[0];
@@ -190,7 +193,10 @@ static void reliability_chip(rel_job_t *job, int chip) {
   job->agree_sq[chip] = 0.0;
   job->evals[chip] = 0.0;
   job->pairs[chip] = 0;
-  if (r == NULL) return;
+  if (r == NULL) {
+    atomic_fetch_add(&g_run_errors, 1);
+    return;
+  }
   r->record_evals = 0;
   pm_fast_delay_init(&fast, &r->delay_model);
   pm_run_set_oracle(r, pm_fast_delay_oracle, &fast);
@@ -677,6 +683,11 @@ int main(int argc, char **argv) {
     double sigma = tune_sigma();
     measure_reliability(sigma);
     measure_gsac();
+    {
+      long errors = atomic_load(&g_run_errors);
+      printf("MEASURE model_run_errors %ld target 0 %s\n", errors,
+             errors ? "MISSED" : "MET");
+    }
     return 0;
   }
   if (strcmp(argv[1], "tune") == 0) {
