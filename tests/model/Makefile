@@ -28,14 +28,15 @@ selftest: $(BUILD)/test_model
 MEASURES := bare_arbiter_reliability_pct tuned_sigma_noise \
   $(foreach e,e1 e0,$(foreach m,pure all screened unreliable, \
     rel95_votes_$(m)_$(e) rel95_reliability_$(m)_$(e) \
-    rel95_evals_per_response_$(m)_$(e)) \
+    rel95_evals_per_response_$(m)_$(e) v7_reliability_$(m)_$(e)) \
     $(foreach m,pure all screened,rel95_std_err_$(m)_$(e)) \
     $(foreach m,all screened unreliable,rel95_eval_ratio_$(m)_vs_pure_$(e))) \
-  reliability_pairs reliability_time_s \
+  v7_reliability_off reliability_pairs reliability_time_s \
   gsac_mean_flip_probability gsac_worst_deviation model_run_errors
 
 # Noise tuning, the reliability target on 3,072 response pairs with one
-# thread per core (specification section 17.4), and GSAC. Fails on a non-zero exit, a missing expected line, a
+# thread per core (specification section 17.4), the figures at V 7 (default
+# MAX_VOTES), and GSAC. Fails on a non-zero exit, a missing expected line, a
 # MEASURE line without a number or with a target but no MET/MISSED, and a
 # MISSED target not listed as 'model/<name>' in tests/known_issues.txt.
 measure: $(BUILD)/puf_cli

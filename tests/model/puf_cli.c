@@ -27,6 +27,7 @@
 #define TARGET_EVAL_RATIO 0.35
 #define TARGET_GSAC_DEV 0.05
 #define V_CAP 1023
+#define DEFAULT_MAX_VOTES 7 /* the RTL's default MAX_VOTES */
 
 static double now_s(void) {
   struct timespec ts;
@@ -127,6 +128,7 @@ static double tune_sigma(void) {
 static int g_rel_chips = 128;
 static int g_rel_chals = 24;
 static int g_threads = 1;
+static int g_max_votes = V_CAP; /* MAX_VOTES of the modelled controller */
 static atomic_long g_run_errors; /* model runs that ended in an error */
 
 typedef struct {
@@ -184,8 +186,8 @@ typedef struct {
 
 /* Chip c, challenge k: two runs with noise seeds 2^20 (c+1) + 2k and + 1. */
 static void reliability_chip(rel_job_t *job, int chip) {
-  pm_run_t *r = pm_run_new(N_BITS, V_CAP, 8, 8, 0xA11CE000ull + (uint64_t)chip,
-                           0, job->sigma);
+  pm_run_t *r = pm_run_new(N_BITS, g_max_votes, 8, 8,
+                           0xA11CE000ull + (uint64_t)chip, 0, job->sigma);
   pm_fast_delay_t fast;
   uint64_t cs = 0xC4A11000ull + (uint64_t)chip;
   int k;
@@ -400,6 +402,36 @@ static const char *mode_name(int mode) {
 
 #define REL_MODES 4
 
+/* final-response reliability at V = 7 in a controller built with the
+   default MAX_VOTES 7 (a VOTE op above it is ILLEGAL_OP), same sample;
+   reported figures, no target */
+static void measure_default_votes(double sigma) {
+  static const int modes[REL_MODES] = {PM_VOTE_UNRELIABLE, PM_VOTE_ALL,
+                                       PM_VOTE_PURE, PM_VOTE_SCREENED};
+  const int v = DEFAULT_MAX_VOTES;
+  rel_point_t p;
+  int early;
+  int m;
+  double t0 = now_s();
+  g_max_votes = DEFAULT_MAX_VOTES;
+  p = response_reliability(PM_VOTE_OFF, 0, v, sigma);
+  printf("MEASURE v7_reliability_off %.4f MAX_VOTES %d V %d, %.1f evaluations "
+         "per response (early exit does not apply)\n",
+         p.reliability, DEFAULT_MAX_VOTES, v, p.evals);
+  for (early = 1; early >= 0; early--) {
+    for (m = 0; m < REL_MODES; m++) {
+      p = response_reliability(modes[m], early, v, sigma);
+      printf("MEASURE v7_reliability_%s_e%d %.4f MAX_VOTES %d V %d, %.1f "
+             "evaluations per response\n",
+             mode_name(modes[m]), early, p.reliability, DEFAULT_MAX_VOTES, v,
+             p.evals);
+    }
+  }
+  g_max_votes = V_CAP;
+  printf("INFO reliability at V %d (MAX_VOTES %d): 9 points (%.1f s)\n", v,
+         DEFAULT_MAX_VOTES, elapsed_s(t0));
+}
+
 static void measure_reliability(double sigma) {
   /* PURE first: every other mode's ratio is to it */
   static const int modes[REL_MODES] = {PM_VOTE_PURE, PM_VOTE_ALL,
@@ -463,6 +495,7 @@ static void measure_reliability(double sigma) {
              met ? "MET" : "MISSED");
     }
   }
+  measure_default_votes(sigma);
   printf("MEASURE reliability_pairs %d target >=3072 %s\n",
          g_rel_chips * g_rel_chals,
          g_rel_chips * g_rel_chals >= 3072 ? "MET" : "MISSED");

@@ -375,9 +375,10 @@ head reset in each phase of the field story followed by a good session.
 | START acceptance to DONE interrupt, 64-bit response without voting | 1,040 | 1,040 | `make test` (top/measure) |
 | bare-arbiter reliability of the tuned delay model (sigma_noise 0.7506) | 95.811 % | 95.81 % | `make test` (model measure) |
 | GSAC: mean response flip probability, flip counts 2..64, 100 challenges each | 0.4898, worst deviation 0.043 | within 0.05 of 0.5 | `make test` (model measure) |
-| evaluations over PURE's at 95 % final reliability, delay 12, early exit / without: ALL | 0.2555 (V 175) / 0.3187 (V 203) | under 0.35 | `make test` (model measure, 3,072 response pairs) |
+| evaluations over PURE's at 95 % final reliability, delay 12, early exit / without, V up to 1023 (PURE at V 683 / 637): ALL | 0.2555 (V 175) / 0.3187 (V 203) | under 0.35 | `make test` (model measure, 3,072 response pairs) |
 | the same, SCREENED | 0.2390 (V 175) / 0.2972 (V 203) | under 0.35 | `make test` (model measure) |
-| the same, UNRELIABLE | 95 % not reached (0.783 / 0.793 at V 1023) | under 0.35 | `make test` (model measure) |
+| the same, UNRELIABLE | 95 % not reached: reliability 0.783 / 0.793 at V 1023, ratio there 1.28 / 1.39 | under 0.35 | `make test` (model measure) |
+| final-response reliability at V 7, the largest V legal at the default MAX_VOTES 7, delay 12, early exit / without: ALL; SCREENED; UNRELIABLE; PURE; no voting (mode OFF) | 0.8072 / 0.8030; 0.8072 / 0.8027; 0.7479 / 0.7478; 0.7152 / 0.7123; 0.6854 | (measured, no target; 95 % not reached, see the known issues) | `make test` (model measure) |
 | response stream throughput, FIFO depth 8 | 1 word per cycle | 1 word per cycle | `make test` (stream bench) |
 | health monitor alarm latency from the offending word | 4 cycles | 4 (doc/health.rst) | `make test` (health benches) |
 | health monitor layout, ASAP7, 400 MHz: nets routed, DRC, WC setup, BC hold worst slack | 7,163 of 7,163, 0, +634.83 ps, +1.22 ps | all, 0, >= 0, >= 0 | `make pnr-health`, `make pnr-report-health` |
@@ -434,6 +435,14 @@ Controller:
   flagged evaluation decides a stage-1 bit near the delay offset, so the
   feedback and the collector vary from run to run. SCREENED is the mode that
   keeps its saving and meets the target.
+- At the default MAX_VOTES 7 (the parameter of the layout, the gate-level
+  runs and the area figures) no vote mode reaches 95 % final-response
+  reliability: a VOTE op with V above 7 stops the run with ILLEGAL_OP, and at
+  V 7 the best figure in the model is 0.807 (ALL and SCREENED with early exit;
+  PURE 0.715, no voting 0.685). The target is met only with MAX_VOTES of at
+  least 175 (ALL and SCREENED with early exit; 203 without, PURE 637 to 683,
+  at the measured points); the benches that show it are built at MAX_VOTES
+  1023, which has been through neither layout nor gate-level runs.
 - The vote counts found for 95 % are good to about 7 %: on the same sample
   PURE needs 683 with early exit and 637 without, which should agree
   statistically. Counted per chip instead of per pair, PURE's standard error
