@@ -7,6 +7,9 @@
 +define+TB_LINK_HOST_ROUTE
 +define+TB_LINK_ROUTE_IDLE
 +define+TB_LINK_ROUTE_CLEAR
++define+TB_LINK_ROUTE_RACE_TX
++define+TB_LINK_ROUTE_PARTIAL_HOST
++define+TB_LINK_ROUTE_PARTIAL_CLIENT
 +define+TB_LINK_IRQ
 +define+TB_LINK_DISABLE
 rtl/puf_ram_1r1w.sv

@@ -10,6 +10,9 @@
 +define+TB_LINK_STUCK
 +define+TB_LINK_HOST_ROUTE
 +define+TB_LINK_ROUTE_CLEAR
++define+TB_LINK_ROUTE_RACE_TX
++define+TB_LINK_ROUTE_PARTIAL_HOST
++define+TB_LINK_ROUTE_PARTIAL_CLIENT
 rtl/puf_ram_1r1w.sv
 rtl/link/puf_link_pkg.sv
 rtl/link/puf_link_host_if.sv

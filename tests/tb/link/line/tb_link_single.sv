@@ -430,6 +430,54 @@ module tb_link_single
     cli_errors = u_cli.errors;
   end
 
+  // Cycles (cycle_q at the edge) of the client transfers on each stream, for
+  // the tests that place a Wishbone write in the cycle of a transfer; they
+  // compare them with the write's acceptance cycle (wb_rsp_t.accept_cycle,
+  // the same count).
+  longint cli_tx_transfer_q[$];
+  longint cli_rx_transfer_q[$];
+  always @(posedge clk) begin
+    if (rst_ni && cli_tx_valid === 1'b1 && cli_tx_ready === 1'b1) begin
+      cli_tx_transfer_q.push_back(cycle_q);
+    end
+    if (rst_ni && cli_rx_valid === 1'b1 && cli_rx_ready === 1'b1) begin
+      cli_rx_transfer_q.push_back(cycle_q);
+    end
+  end
+
+  // Wishbone request placed in a chosen cycle: the test sets pair_request at
+  // a clock edge E; the request goes to the master pair_delay cycles later,
+  // 0.2 ns after an edge (the same instant at which the client proxy above
+  // hands the client its messages and its RX ready mode), so that it is
+  // accepted at edge E + 2 + pair_delay. The client's first TX transfer of a
+  // message queued at E, and its RX transfer with ready asked for at E, come
+  // at E + 2 as well (section 10.3 counts a client transfer in the write's
+  // cycle). The bus must be idle (no access of the proxy above under way).
+  bit pair_request = 1'b0;
+  int unsigned pair_delay = 0;
+  wb_req_t pair_req;
+  wb_rsp_t pair_rsp;
+  bit pair_done = 1'b0;
+  always begin
+    @(posedge clk);
+    #0.2;
+    if (pair_request && rst_ni) begin
+      wb_req_t reqs[$];
+      wb_rsp_t rsps[$];
+      pair_request = 1'b0;
+      reqs.delete();  // declared in an always block: static, kept from the last request
+      /*verilator unroll_disable*/
+      for (int unsigned i = 0; i < pair_delay; i++) begin
+        @(posedge clk);
+        #0.2;
+      end
+      reqs.push_back(pair_req);
+      u_wb.burst(reqs, rsps);
+      pair_rsp  = rsps[0];
+      pair_done = 1'b1;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Settings of the DUT and of the bench peer
   // ---------------------------------------------------------------------------
@@ -881,6 +929,100 @@ module tb_link_single
   task automatic wait_quiet(input int unsigned bits);
     while ($realtime - line_last_edge_ns < real'(bits) * dut_bit_ns() || enc_busy) begin
       #(dut_bit_ns());
+    end
+  endtask
+
+  // RX_STATUS as section 10.2 lays it out: LENGTH and REMAINING of the
+  // oldest frame, FRAMES.
+  function automatic bit [31:0] rx_status_value(
+      input int unsigned frames, input int unsigned remaining, input int unsigned length);
+    return {14'h0, 2'(frames), 8'(remaining), 8'(length)};
+  endfunction
+
+  // A CTRL write of data accepted at the edge of the client's TX transfer
+  // number `transfer` (0: the first) of a message that the client offers,
+  // byte after byte, from an idle TX stream; transfer < 0: accepted one
+  // cycle before the message's first transfer could come (the client offers
+  // it from the cycle after the write's edge). rsp is the write's response.
+  // The bench checks that the write and the transfer met as intended.
+  task automatic ctrl_write_at_tx_transfer(input bit [31:0] data, input bytes_t message,
+                                           input int transfer, output wb_rsp_t rsp);
+    cli_tx_transfer_q.delete();
+    @(posedge clk);
+    pair_req  = '{we: 1'b1, adr: REG_CTRL, data: data, sel: 4'hF};
+    pair_done = 1'b0;
+    if (transfer < 0) begin
+      pair_delay   = 0;
+      pair_request = 1'b1;
+      @(posedge clk);
+      client_send(message);
+    end else begin
+      client_send(message);
+      pair_delay   = transfer;
+      pair_request = 1'b1;
+    end
+    wait (pair_done);
+    rsp = pair_rsp;
+    wait_cycles(2);
+    if (transfer < 0) begin
+      if (cli_tx_transfer_q.size() != 0 && cli_tx_transfer_q[0] <= rsp.accept_cycle) begin
+        fail($sformatf(
+             "bench: client TX transfer in cycle %0d, at or before the write's (%0d)",
+             cli_tx_transfer_q[0],
+             rsp.accept_cycle
+             ));
+      end
+    end else if (cli_tx_transfer_q.size() <= transfer ||
+                 cli_tx_transfer_q[transfer] != rsp.accept_cycle) begin
+      fail($sformatf(
+           "bench: CTRL write accepted in cycle %0d, not in that of client TX transfer %0d",
+           rsp.accept_cycle,
+           transfer
+           ));
+    end
+  endtask
+
+  // A CTRL write of data accepted at the edge of a client RX transfer: the
+  // client's RX ready is high for exactly the one cycle that ends at the
+  // write's acceptance edge, and low before and after (a frame's byte must
+  // be offered then). The bench checks that exactly that one byte was taken.
+  task automatic ctrl_write_at_rx_transfer(input bit [31:0] data, output wb_rsp_t rsp);
+    cli_rx_transfer_q.delete();
+    @(posedge clk);
+    pair_req = '{we: 1'b1, adr: REG_CTRL, data: data, sel: 4'hF};
+    pair_done = 1'b0;
+    pair_delay = 0;
+    pair_request = 1'b1;
+    cli_ready_mode = READY_ALWAYS;
+    @(posedge clk);
+    cli_ready_mode = READY_NEVER;
+    wait (pair_done);
+    rsp = pair_rsp;
+    wait_cycles(2);
+    if (cli_rx_transfer_q.size() != 1 || cli_rx_transfer_q[0] != rsp.accept_cycle) begin
+      fail($sformatf(
+           "bench: %0d client RX transfers, expected one in the CTRL write's cycle %0d",
+           cli_rx_transfer_q.size(),
+           rsp.accept_cycle
+           ));
+    end
+  endtask
+
+  // The client takes exactly count bytes of its RX stream, one per cycle
+  // (ready high for count cycles, section 4.1), and then holds ready low.
+  task automatic client_take(input int unsigned count);
+    int unsigned taken_before = cli_rx_transfer_q.size();
+    @(posedge clk);
+    cli_ready_mode = READY_ALWAYS;
+    repeat (count) @(posedge clk);
+    cli_ready_mode = READY_NEVER;
+    wait_cycles(3);
+    if (cli_rx_transfer_q.size() != taken_before + count) begin
+      fail($sformatf(
+           "bench: the client took %0d RX bytes, expected %0d",
+           cli_rx_transfer_q.size() - taken_before,
+           count
+           ));
     end
   endtask
 
@@ -1503,6 +1645,290 @@ module tb_link_single
   task automatic test_route_clear();
     fail(
         "test route_clear is not built in this variant (its build file defines TB_LINK_ROUTE_CLEAR)");
+  endtask
+`endif
+
+`ifdef TB_LINK_ROUTE_RACE_TX
+  // A CTRL write that changes ROUTE in the cycle of a client TX transfer is
+  // answered with ERR (section 10.3: the message is in flight from its first
+  // transfer, section 4.1, before TX_STATUS.BUSY can show it) and has no
+  // effect at all: ROUTE stays 1, CLEAR in the same write clears no counter,
+  // and the message, taken while EN = 0, ends with DISABLED. Each transfer
+  // of a 4-byte message, and the one transfer of a 1-byte message (its first
+  // and last at once: the message is in flight from it). A write accepted one
+  // cycle before the first transfer could come meets no transfer: it is
+  // legal, and the message then waits on the host route. Afterwards ROUTE
+  // changes are accepted and both routes work: the TX path is not locked.
+  task automatic test_route_race_tx();
+    int unsigned delta[int];
+    wb_rsp_t rsp;
+    wire_frame_t frame;
+    bytes_t payload;
+    bit seq;
+    bit sync;
+    route   = 1'b1;
+    od_mode = 1'b0;
+    configure();  // CTRL = EN | ROUTE, push-pull
+    reg_write(REG_CTRL, CTRL_ROUTE);  // EN 0: client messages are taken and end DISABLED
+    snapshot();
+    // A message before the races, so that a CLEAR that took effect would
+    // show in ERR_COUNT[DISABLED].
+    client_send(random_bytes(2));
+    expect_status(CODE_DISABLED, "client message taken while disabled", 40.0 * period_ns());
+
+    /*verilator unroll_disable*/
+    for (int transfer = 0; transfer < 4; transfer++) begin
+      payload = random_bytes(4);
+      ctrl_write_at_tx_transfer(transfer == 0 ? CTRL_CLEAR : 32'h0, payload, transfer, rsp);
+      if (!rsp.err) begin
+        fail($sformatf(
+             "CTRL write changing ROUTE in the cycle of transfer %0d of a 4-byte client message: ACK, expected ERR",
+             transfer
+             ));
+      end
+      expect_status(CODE_DISABLED, $sformatf(
+                    "4-byte client message with a ROUTE change at its transfer %0d", transfer),
+                    40.0 * period_ns());
+      expect_reg(REG_CTRL, CTRL_ROUTE, "CTRL after the refused ROUTE change");
+    end
+    payload = random_bytes(1);
+    ctrl_write_at_tx_transfer(32'h0, payload, 0, rsp);
+    if (!rsp.err) begin
+      fail(
+          "CTRL write changing ROUTE in the cycle of a 1-byte client message's transfer: ACK, expected ERR");
+    end
+    expect_status(CODE_DISABLED, "1-byte client message with a ROUTE change at its transfer",
+                  40.0 * period_ns());
+    expect_reg(REG_CTRL, CTRL_ROUTE, "CTRL after the refused ROUTE change (1-byte message)");
+    // Nothing in flight: the client stream takes messages again.
+    wait_cycles(4);
+    if (cli_tx_ready !== 1'b1)
+      fail("cli_tx_ready_o low on the client route with nothing in flight");
+    expect_reg(REG_TX_STATUS, 0, "TX_STATUS.BUSY after the refused ROUTE changes", 32'h100);
+    delta[CODE_DISABLED] = 6;
+    expect_counts(delta, "messages with refused ROUTE changes (CLEAR in an ERR write)");
+    delta.delete();
+
+    // One cycle before the first transfer: no transfer in the write's cycle,
+    // the change is legal and the client's message is not taken on the host
+    // route (cli_tx_ready_o low there), and the host's TX window works.
+    payload = random_bytes(3);
+    ctrl_write_at_tx_transfer(32'h0, payload, -1, rsp);
+    if (rsp.err) begin
+      fail(
+          "CTRL write changing ROUTE one cycle before a client message's first transfer: ERR, expected ACK");
+    end
+    route = 1'b0;
+    wait_cycles(20);
+    if (cli_tx_index != 0 || cli_waiting_status || cli_tx_transfer_q.size() != 0) begin
+      fail("client message taken after the change to ROUTE 0");
+    end
+    if (cli_tx_ready !== 1'b0) fail("cli_tx_ready_o high on the host route");
+    expect_reg(REG_CTRL, 0, "CTRL after the legal change to ROUTE 0");
+    reg_write(REG_TX_DATA, 32'h5A);
+    expect_reg(REG_TX_STATUS, 1, "TX_STATUS with a host byte on the host route", 32'h3FF);
+    // Back to the client route with EN in the same write (legal: EN reads 0,
+    // nothing partly taken): the host byte is dropped (section 12) and the
+    // waiting client message is sent whole and acknowledged.
+    reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE);
+    route = 1'b1;
+    seq   = 1'b0;
+    sync  = 1'b1;
+    expect_message(seq, sync, payload, "client message after the ROUTE changes", frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+    expect_status(0, "client message after the ROUTE changes");
+    expect_reg(REG_TX_STATUS, 0, "TX_STATUS.BUSY and DONE after the client message", 32'h300);
+    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_ACKED]  = 1;
+    expect_counts(delta, "client message after the ROUTE changes");
+  endtask
+`else
+  task automatic test_route_race_tx();
+    fail(
+        "test route_race_tx is not built in this variant (its build file defines TB_LINK_ROUTE_RACE_TX)");
+  endtask
+`endif
+
+`ifdef TB_LINK_ROUTE_PARTIAL_HOST
+  // A frame partly read through RX_DATA (RX_STATUS.REMAINING below LENGTH)
+  // makes a CTRL write that changes ROUTE an ERR (section 10.3), with no
+  // effect at all: ROUTE stays 0 and EN 0 (also when the write sets EN), the
+  // host reads the frame's tail with LAST on its last byte, nothing goes to
+  // the client stream, and the TX buffer keeps the host's unsent bytes (a
+  // ROUTE change would empty it, section 12). Once that frame is read whole,
+  // with a second frame whole and untouched behind it, the change is
+  // accepted and the second frame goes whole to the client (section 4.1).
+  task automatic test_route_partial_host();
+    bytes_t first = random_bytes(4);
+    bytes_t second = random_bytes(MAX_PAYLOAD < 6 ? MAX_PAYLOAD : 6);
+    bytes_t unsent = '{8'hC3, 8'h3C};
+    bit seq = 1'b0;
+    route   = 1'b0;
+    od_mode = 1'b0;
+    configure();  // CTRL = EN: host route, push-pull
+    peer_sync(seq, "partial host read");
+    seq = !seq;
+    wait_quiet(peer_turnaround);
+    peer_data(seq, 1'b0, first);
+    expect_answer(TYPE_ACK, seq, "first DATA frame");
+    seq = !seq;
+    wait_quiet(peer_turnaround);
+    peer_data(seq, 1'b0, second);
+    expect_answer(TYPE_ACK, seq, "second DATA frame");
+    /*verilator unroll_disable*/
+    foreach (unsent[i]) reg_write(REG_TX_DATA, {24'h0, unsent[i]});
+    expect_reg(REG_RX_STATUS, rx_status_value(2, first.size(), first.size()),
+               "RX_STATUS with two frames, none read");
+    expect_reg(REG_RX_DATA, {23'h0, 1'b0, first[0]}, "RX_DATA, the first frame's first byte");
+    expect_reg(REG_RX_STATUS, rx_status_value(2, first.size() - 1, first.size()),
+               "RX_STATUS, the first frame partly read");
+
+    reg_write(REG_CTRL, 32'h0);  // EN 0: the frames in the buffers are kept (section 12)
+    reg_write(REG_CTRL, CTRL_ROUTE, 1'b1);
+    reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE, 1'b1);
+    expect_reg(REG_CTRL, 0, "CTRL after the refused ROUTE changes");
+    expect_reg(REG_STATUS, 0, "STATUS.EN after the refused ROUTE changes", 32'h1);
+    expect_reg(REG_RX_STATUS, rx_status_value(2, first.size() - 1, first.size()),
+               "RX_STATUS after the refused ROUTE changes");
+    expect_reg(REG_TX_STATUS, unsent.size(), "TX_STATUS.COUNT after the refused ROUTE changes",
+               32'hFF);
+    wait_cycles(4);
+    if (cli_rx_valid !== 1'b0 || cli_rx_bytes != 0) begin
+      fail("RX bytes offered to the client after a refused ROUTE change");
+    end
+    /*verilator unroll_disable*/
+    for (int i = 1; i < first.size(); i++) begin
+      expect_reg(REG_RX_DATA, {23'h0, i == first.size() - 1, first[i]},
+                 "RX_DATA, the tail of the partly read frame");
+    end
+    expect_reg(REG_RX_STATUS, rx_status_value(1, second.size(), second.size()),
+               "RX_STATUS, the second frame whole and unread");
+
+    // No message partly taken (the second frame whole, none of it read): the
+    // change is legal and empties the TX buffer.
+    reg_write(REG_CTRL, CTRL_ROUTE);
+    route = 1'b1;
+    expect_reg(REG_CTRL, CTRL_ROUTE, "CTRL after the legal ROUTE change");
+    expect_reg(REG_TX_STATUS, 0, "TX_STATUS after the legal ROUTE change", 32'h3FF);
+    expect_delivery(second, "the waiting frame on the client route");
+    wait_cycles(4);
+    expect_no_delivery("after the waiting frame");
+    if (cli_rx_bytes != second.size()) begin
+      fail($sformatf(
+           "the client took %0d RX bytes, expected the second frame's %0d",
+           cli_rx_bytes,
+           second.size()
+           ));
+    end
+    expect_reg(REG_RX_STATUS, 0, "RX_STATUS after the client took the frame");
+  endtask
+`else
+  task automatic test_route_partial_host();
+    fail(
+        "test route_partial_host is not built in this variant (its build file defines TB_LINK_ROUTE_PARTIAL_HOST)");
+  endtask
+`endif
+
+`ifdef TB_LINK_ROUTE_PARTIAL_CLIENT
+  // A frame partly taken by the client makes a CTRL write that changes ROUTE
+  // an ERR (section 10.3), with no effect: ROUTE stays 1 (RX_DATA still
+  // refused), the client takes the rest and gets the frame whole, and then
+  // the change is accepted. The same in the write's own cycle: a client RX
+  // transfer of a frame's first byte, and of the last byte of a frame partly
+  // taken (REMAINING below LENGTH), refuse the change; the transfer of the
+  // one byte of an untouched 1-byte frame is that frame's last, so no frame
+  // is partly taken and the change is accepted, the frame gone whole to the
+  // client. Left out: a change to ROUTE 0 with an untouched frame waiting
+  // on the client stream, legal by sections 4.1 and 10.3; the bound checker
+  // puf_link_top_chk.a_cli_rx_hold stops the run there (it samples ROUTE
+  // before the write's edge and wants the byte still offered after it).
+  // route_partial_host covers an untouched frame at a change the other way.
+  task automatic test_route_partial_client();
+    wb_rsp_t rsp;
+    bit [31:0] data;
+    bytes_t first = random_bytes(MAX_PAYLOAD < 6 ? MAX_PAYLOAD : 6);
+    bytes_t raced = random_bytes(3);
+    bytes_t single = random_bytes(1);
+    bit seq = 1'b0;
+    route = 1'b1;
+    od_mode = 1'b0;
+    cli_ready_mode = READY_NEVER;
+    configure();  // CTRL = EN | ROUTE, push-pull
+    peer_sync(seq, "partial client read");
+    seq = !seq;
+    wait_quiet(peer_turnaround);
+    peer_data(seq, 1'b0, first);
+    expect_answer(TYPE_ACK, seq, "first DATA frame");
+    seq = !seq;
+    wait_cycles(4);
+    if (cli_rx_valid !== 1'b1) fail("no frame offered on the client stream");
+    expect_reg(REG_RX_STATUS, rx_status_value(1, first.size(), first.size()),
+               "RX_STATUS with one frame, none of it taken");
+    client_take(2);
+    expect_reg(REG_RX_STATUS, rx_status_value(1, first.size() - 2, first.size()),
+               "RX_STATUS, the first frame partly taken by the client");
+
+    reg_write(REG_CTRL, CTRL_ROUTE);  // EN 0: the frames in the buffers are kept
+    reg_write(REG_CTRL, 32'h0, 1'b1);
+    expect_reg(REG_CTRL, CTRL_ROUTE, "CTRL after the refused ROUTE change");
+    reg_read(REG_RX_DATA, data, 1'b1);  // still the client route
+    expect_reg(REG_RX_STATUS, rx_status_value(1, first.size() - 2, first.size()),
+               "RX_STATUS after the refused ROUTE change");
+    client_take(first.size() - 2);
+    expect_delivery(first, "the partly taken frame, taken whole by the client");
+    expect_no_delivery("after the first frame");
+    expect_reg(REG_RX_STATUS, 0, "RX_STATUS after the client took the frame");
+    // Nothing partly taken now: the change is legal.
+    reg_write(REG_CTRL, 32'h0);
+    route = 1'b0;
+    expect_reg(REG_CTRL, 0, "CTRL after the legal ROUTE change");
+
+    // Client RX transfers in the CTRL write's own cycle.
+    reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE);  // legal: EN reads 0, the buffers are empty
+    route = 1'b1;
+    wait_quiet(peer_turnaround);
+    peer_data(seq, 1'b0, raced);
+    expect_answer(TYPE_ACK, seq, "DATA frame for the same-cycle cases");
+    seq = !seq;
+    wait_quiet(peer_turnaround);
+    peer_data(seq, 1'b0, single);
+    expect_answer(TYPE_ACK, seq, "1-byte DATA frame");
+    seq = !seq;
+    reg_write(REG_CTRL, CTRL_ROUTE);  // EN 0
+    expect_reg(REG_RX_STATUS, rx_status_value(2, raced.size(), raced.size()),
+               "RX_STATUS, two frames, none taken");
+    ctrl_write_at_rx_transfer(32'h0, rsp);
+    if (!rsp.err) begin
+      fail(
+          "CTRL write changing ROUTE in the cycle of the client's transfer of a frame's first byte: ACK, expected ERR");
+    end
+    expect_reg(REG_CTRL, CTRL_ROUTE, "CTRL after the refused change (first byte)");
+    expect_reg(REG_RX_STATUS, rx_status_value(2, raced.size() - 1, raced.size()),
+               "RX_STATUS after the transfer in the write's cycle");
+    client_take(raced.size() - 2);
+    ctrl_write_at_rx_transfer(32'h0, rsp);
+    if (!rsp.err) begin
+      fail(
+          "CTRL write changing ROUTE in the cycle of the client's transfer of the last byte of a partly taken frame: ACK, expected ERR");
+    end
+    expect_reg(REG_CTRL, CTRL_ROUTE, "CTRL after the refused change (last byte)");
+    expect_delivery(raced, "the frame taken across the refused changes");
+    expect_reg(REG_RX_STATUS, rx_status_value(1, 1, 1), "RX_STATUS, the 1-byte frame untouched");
+    ctrl_write_at_rx_transfer(32'h0, rsp);
+    if (rsp.err) begin
+      fail(
+          "CTRL write changing ROUTE in the cycle of the client's transfer of an untouched 1-byte frame: ERR, expected ACK");
+    end
+    route = 1'b0;
+    expect_reg(REG_CTRL, 0, "CTRL after the legal change (1-byte frame)");
+    expect_delivery(single, "the 1-byte frame taken in the write's cycle");
+    expect_no_delivery("after the 1-byte frame");
+    expect_reg(REG_RX_STATUS, 0, "RX_STATUS after the 1-byte frame");
+  endtask
+`else
+  task automatic test_route_partial_client();
+    fail(
+        "test route_partial_client is not built in this variant (its build file defines TB_LINK_ROUTE_PARTIAL_CLIENT)");
   endtask
 `endif
 
@@ -3035,6 +3461,9 @@ module tb_link_single
       "host_route": test_host_route();
       "route_idle": test_route_idle();
       "route_clear": test_route_clear();
+      "route_race_tx": test_route_race_tx();
+      "route_partial_host": test_route_partial_host();
+      "route_partial_client": test_route_partial_client();
       "types": test_types();
       "duplicates": test_duplicates();
       "lost_ack": test_lost_ack();
