@@ -112,15 +112,16 @@ module puf_link_top_chk
       cli_tx_done_o |-> (cli_tx_status_o <= LINK_CODE_W'(LINK_DISABLED)))
   else $error("puf_link_top_chk: status code not a TX outcome");
 
-  // Client RX: a byte offered stays offered, unchanged, until taken.
+  // Client RX: a byte offered stays offered, unchanged, until taken, unless
+  // the host moves the route away from an untouched frame (section 10.3).
   a_cli_rx_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cli_rx_valid_o && !cli_rx_ready_i && csr_all_route |=>
-      cli_rx_valid_o && $stable(
+      !csr_all_route || (cli_rx_valid_o && $stable(
       cli_rx_data_o
   ) && $stable(
       cli_rx_last_o
-  ))
+  )))
   else $error("puf_link_top_chk: client RX byte changed before its transfer");
 
   /* verilator lint_on SYNCASYNCNET */
