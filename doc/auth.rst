@@ -497,7 +497,9 @@ leave 30 % of the period to the host bus in each direction; the ports to
 other blocks of the project split the period: outputs reach their port by
 40 % of it, inputs may arrive as late as 40 % (``id_h_i`` and
 ``provision_en_i`` too). Every input may change 30 ps after the edge, every
-output holds for 10 ps.
+output holds for 10 ps; ``key_i`` (held from before the take until after the
+acknowledge, section 8), ``id_h_i`` and ``provision_en_i`` (levels) have no
+hold check.
 
 8. Key
 ======
