@@ -1513,12 +1513,11 @@ module tb_auth_head;
       apply_event(ev, act);
       bytes = tx_bytes;
       tx_hold_done = 1'b0;
-      // The bench link drops the rest of a message still arriving (a link
-      // reset), except M1 in IDLE, which an alarm does not stop.
-      if (ph == PhRxM3Part) begin
-        rx_active = 1'b0;
-        rx_queue.delete();
-      end
+      // The rest of a message still arriving (M3 held at byte 10, M1 in
+      // IDLE) is delivered once the hold below is released, as a link keeps
+      // a delivered message offered until taken (link specification 4.1);
+      // the head drops the rest of the M3 that the END cut (section 7.4),
+      // and an alarm does not stop M1 in IDLE. Reset empties the bench link.
       if (act != ph_state(ph))
         fail($sformatf("%s: bench: the event acted in state %0d, not %0d", what, act, ph_state(ph)
              ));
@@ -1600,6 +1599,111 @@ module tb_auth_head;
         break;
       end
     end
+  endtask
+
+  // ------------------------------------------------------------ rest of a cut M3
+  // Section 7.4, last paragraph: an END while a message is being taken drops
+  // the rest of it. The link keeps a delivered message's bytes offered until
+  // taken (link specification 4.1), so after CTRL.ABORT, CTRL.CLEAR or
+  // alarm_i inside M3 the rest of M3 still arrives, one byte per cycle, while
+  // the head is back in IDLE with CONFIG.EN 1. It must be taken up to its
+  // last byte and dropped: no DECIDE, no message in answer, no rng word
+  // drawn, and the event's END the only one (section 7.5 and 9.1: FAIL_COUNT
+  // + 1, CONSEC unchanged, ABORT and ALARM not counting). m1_inside: R_H is
+  // drawn until byte 'split' of M3 is 0x11, so that with split 16 the 17
+  // bytes left read as a well-formed M1.
+  localparam int StEnd = 10;
+
+  task automatic m3_rest_case(input int ev, input int split, input bit m1_inside);
+    string what = $sformatf("%s after %0d of 33 bytes of M3", ev_name(ev), split);
+    int code = (ev == EvAlarm) ? CodeAlarm : CodeAbort;
+    // Bytes still to be taken after the cycle in which the event is applied:
+    // a CTRL write acts at the edge closing the cycle after its acceptance
+    // (section 11.1), alarm_i at the edge closing its own cycle (section
+    // 7.4); in RX the stream moves one byte per cycle.
+    int lead = (ev == EvAlarm) ? 1 : 2;
+    int unsigned lat, taken0, rng0, start, guard;
+    bit [127:0] ra, rh;
+    bit [31:0] rdata;
+    bit err, left_idle;
+    bytes_t m3;
+    if (m1_inside) what = {what, " (the rest an M1)"};
+    ra = rand128();
+    do begin
+      rh = rand128();
+      m3 = msg_m3(mac_of(8'hD2, rh, ra, head_id, head_key));
+    end while (m1_inside && m3[split] != TChal);
+    // M1 delivered, M2 sent and strobed with status 0, the head in RX.
+    begin_session(ra, rh, what, lat);
+    wait_tx_strobe();
+    wait_state(StRx, what);
+    // A spare nonce: an M1 read from the rest would start a session and
+    // answer it with an M2; no rng word may be drawn.
+    if (m1_inside) push_nonce(rand128());
+    rng0   = rng_taken;
+    taken0 = rx_taken;
+    send(m3);
+    while (!(rx_active && rx_pos == split - lead)) @(negedge clk);
+    if (ev == EvAlarm) begin
+      alarm = 1'b1;
+      @(negedge clk);
+      alarm = 1'b0;
+    end else begin
+      wb_access_now(1'b1, AdrCtrl, ev == EvAbort ? 32'h8 : 32'h10, 4'hF, rdata, err);
+      if (err) fail({what, ": ERR on the CTRL write"});
+    end
+    // Confirms where the event acted: the END cycle, 'split' bytes taken.
+    guard = 0;
+    while (dut_state != 5'(StEnd) && guard++ < 4) @(negedge clk);
+    if (dut_state != 5'(StEnd)) fail({what, ": bench: no END after the event"});
+    else if (!rx_active || rx_pos != split)
+      fail($sformatf("%s: bench: the END came after %0d bytes of M3", what, rx_pos));
+    // The rest is taken up to its last byte, IDLE being ready.
+    start = cycle;
+    while (rx_active && cycle - start < 100) @(negedge clk);
+    if (rx_active) fail($sformatf("%s: the rest of M3 not taken (%0d of 33 bytes)", what, rx_pos));
+    if (rx_taken != taken0 + 1) fail($sformatf("%s: %0d messages taken", what, rx_taken - taken0));
+    // No DECIDE on it: IDLE in the cycles after its last byte.
+    left_idle = 1'b0;
+    repeat (4) begin
+      @(negedge clk);
+      if (dut_state != 5'(StIdle) && !left_idle) begin
+        left_idle = 1'b1;
+        fail($sformatf("%s: state %0d after the rest of M3, IDLE expected", what, dut_state));
+      end
+    end
+    wait_idle(code, what);
+    expect_end(code);
+    expect_no_tx(200, what);
+    if (rng_taken != rng0)
+      fail($sformatf("%s: %0d rng words drawn after the END", what, rng_taken - rng0));
+    rng_q.delete();
+    expect_no_sk(what);
+    expect_status_bit(1, ev == EvAbort, {what, ": KEY_LOADED"});
+    check_counters(what);
+    // A fresh session works (CLEAR and alarm_i zeroized K: a new one).
+    if (ev != EvAbort) load_head_key(rand256());
+    good_session(rand128(), rand128(), {what, ": good session after"});
+    check_counters({what, ": after"});
+  endtask
+
+  // Splits from the second byte to the last but one.
+  task automatic test_m3_rest(input int ev);
+    int splits[$] = '{2, 5, 16, 31, 32};
+    enable_head();
+    set_lock_cfg(255, 6, 256);
+    load_head_key(rand256());
+    foreach (splits[i]) m3_rest_case(ev, splits[i], 1'b0);
+  endtask
+
+  // The 17 bytes after split 16 a well-formed M1, under each event.
+  task automatic test_m3_rest_m1();
+    enable_head();
+    set_lock_cfg(255, 6, 256);
+    load_head_key(rand256());
+    m3_rest_case(EvAbort, 16, 1'b1);
+    m3_rest_case(EvClear, 16, 1'b1);
+    m3_rest_case(EvAlarm, 16, 1'b1);
   endtask
 
   // CONSEC saturating at 255 (FAIL_LIMIT 255); the 32-bit counters
@@ -1756,6 +1860,10 @@ module tb_auth_head;
       "selftest_phases": test_phases(EvSelftest);
       "saturate": test_saturate();
       "lockout_bound": test_lockout_bound();
+      "m3_rest_abort": test_m3_rest(EvAbort);
+      "m3_rest_clear": test_m3_rest(EvClear);
+      "m3_rest_alarm": test_m3_rest(EvAlarm);
+      "m3_rest_m1": test_m3_rest_m1();
       default: fail($sformatf("unknown test %s", test));
     endcase
     if (test == "good" && !rng_gaps) begin
