@@ -1204,7 +1204,13 @@ module tb_auth_fsm #(
 
   task automatic arm_session(input int m2_kind, input bytes_t bad = '{},
                              input bytes_t m4 = '{8'h14, 8'h00});
-    bytes_t m2;
+    arm_send_m1();
+    arm_answer(m2_kind, bad, m4);
+  endtask
+
+  // A session's first half: the head's R_H, ID_H and K drawn, START, M1
+  // checked.
+  task automatic arm_send_m1();
     int unsigned n0 = tx_count;
     s_rh = rand128();
     a_id = {$urandom, $urandom};
@@ -1215,6 +1221,13 @@ module tb_auth_fsm #(
     wait_rng4(s_ra);
     expect_msg(msg_m1(s_ra));
     wait_tx(n0);
+  endtask
+
+  // Its second half: M2 (or 'bad') once the ARM is in RX, the key, M3, M4.
+  task automatic arm_answer(input int m2_kind, input bytes_t bad = '{},
+                            input bytes_t m4 = '{8'h14, 8'h00});
+    bytes_t m2;
+    int unsigned n0;
     s_th = model_mac(AU_D1, s_ra, s_rh, a_id, bench_key);
     m2   = msg_m2(a_id, s_rh, s_th);
     if (m2_kind == 1) m2[25] ^= 8'h80 >> $urandom_range(7);
@@ -1778,6 +1791,192 @@ module tb_auth_fsm #(
     end
   endtask
 
+  // ------------------------------------------------------------ rest of a cut message
+  // Section 7.4, last paragraph: an END while a message is being taken drops
+  // the rest of it, and a message whose first byte the ARM dropped in IDLE
+  // is never parsed. The link keeps a delivered message's bytes offered
+  // until taken (link specification 4.1), so after an event inside M2 or M4,
+  // or a START inside a stray message, the rest still waits on the stream
+  // when the next exchange reaches RX. It must be taken up to its last byte
+  // and dropped there: the ARM stays in RX for its real answer.
+  bit          rx_cut_done = 1'b0;
+  int unsigned rx_cut_taken = 0;
+
+  // One message offered as the link offers it: each byte held until taken,
+  // back to back. Event ev (-1: none) is raised for one cycle with the byte
+  // of index 'at', so that with the stream ready it is the last byte taken
+  // before END. Runs beside the exchange; rx_cut_done at its end.
+  task automatic rx_send_whole(input bytes_t m, input int at, input int ev);
+    bit raised = 1'b0;
+    rx_cut_taken = 0;
+    rx_cut_done  = 1'b0;
+    foreach (m[i]) begin
+      int unsigned waited = 0;
+      @(negedge clk);
+      if (raised) drop_events();
+      raised   = 1'b0;
+      rx_valid = 1'b1;
+      rx_data  = m[i];
+      rx_last  = (i == m.size() - 1);
+      if (i == at && ev >= 0) begin
+        raise_event(ev);
+        raised = 1'b1;
+      end
+      forever begin
+        @(posedge clk);
+        if (rx_ready) break;
+        if (++waited > 5000) begin
+          @(negedge clk);
+          rx_valid = 1'b0;
+          rx_last  = 1'b0;
+          return;
+        end
+      end
+      rx_cut_taken++;
+    end
+    @(negedge clk);
+    if (raised) drop_events();
+    rx_valid = 1'b0;
+    rx_last = 1'b0;
+    rx_cut_done = 1'b1;
+  endtask
+
+  // kind 0: an event after 'split' bytes of M2, START at once, the real M2
+  // then answers and the session completes; 1: the same with no answer
+  // (TIMEOUT_MSG, MSG_TIMEOUT after entering RX); 2: the cut M2 followed by
+  // PROVISION, answered by P2; 3: an event after 'split' bytes of M4, START
+  // at once, the session completes; 4: no event, a stray message whose first
+  // byte the ARM dropped in IDLE, START after 'split' bytes of it.
+  task automatic arm_rest_case(input int kind, input int split, input int ev);
+    end_t e;
+    bytes_t first;
+    bit [255:0] prov_k;
+    bit [63:0] prov_id;
+    int unsigned t0, guard;
+    int unsigned sk0, clr0;
+    string evn = (ev == EvAlarm) ? "alarm" : (ev == EvSelftest) ? "self-test" :
+        (ev == EvAbort) ? "abort" : "clear";
+    string what;
+    case (kind)
+      0: what = $sformatf("%s after %0d of 57 bytes of M2, START", evn, split);
+      1: what = $sformatf("%s after %0d of 57 bytes of M2, START, no answer", evn, split);
+      2: what = $sformatf("%s after %0d of 57 bytes of M2, PROVISION", evn, split);
+      3: what = $sformatf("%s after %0d of 2 bytes of M4, START", evn, split);
+      default: what = $sformatf("START after %0d bytes of a stray message in IDLE", split);
+    endcase
+    do_reset();
+    if (kind == 4) begin
+      first = msg_fill(8'h12, 57);
+      fork
+        rx_send_whole(first, -1, -1);
+      join_none
+      guard = 0;
+      while (rx_cut_taken < split && guard++ < 1000) @(negedge clk);
+      if (ends.size() != 0 || status.state != AU_ST_IDLE)
+        fail({what, ": ARM acted on the stray message in IDLE"});
+    end else begin
+      arm_send_m1();
+      if (kind == 3) begin
+        // M2, the key and M3; the ARM waits in RX for M4.
+        arm_answer(0, '{}, '{});
+        first = msg_m4(CodeOk);
+      end else begin
+        first = msg_m2(a_id, s_rh, model_mac(AU_D1, s_ra, s_rh, a_id, bench_key));
+        wait_state(AU_ST_RX);
+      end
+      fork
+        rx_send_whole(first, split - 1, ev);
+      join_none
+      // Confirms where the event acted: END with 'split' bytes taken.
+      wait_state(AU_ST_END, 200);
+      if (rx_cut_taken != split)
+        fail($sformatf("%s: bench: the END came after %0d bytes", what, rx_cut_taken));
+    end
+    // The next exchange at once, its action in the first IDLE cycle (which
+    // takes one more byte of the rest): its message out, then RX.
+    sk0  = sk_loads;
+    clr0 = sk_clears;
+    if (kind == 2) begin
+      @(negedge clk);
+      expect_msg('{8'h21});
+      cfg.provision = 1'b1;
+      @(negedge clk);
+      cfg.provision = 1'b0;
+    end else arm_send_m1();
+    wait_state(AU_ST_RX);
+    t0 = cycle;
+    // The rest is taken up to its last byte, and dropped: no DECIDE, no END.
+    guard = 0;
+    while (!rx_cut_done && guard++ < 2000) @(negedge clk);
+    if (!rx_cut_done) fail($sformatf("%s: rest not taken (%0d bytes)", what, rx_cut_taken));
+    repeat (3) @(negedge clk);
+    if (kind != 4) begin
+      if (ends.size() == 0) fail({what, ": no END for the event"});
+      else begin
+        e = ends.pop_front();
+        if (e.code != ev_code(ev))
+          fail($sformatf("%s: END code %0d, %0d expected", what, e.code, ev_code(ev)));
+      end
+    end
+    // A case that already failed here stops, so that one failure does not
+    // run into the waits of the steps after it.
+    if (ends.size() != 0 || status.state != AU_ST_RX) begin
+      if (ends.size() != 0)
+        fail($sformatf("%s: the rest taken as the ARM's answer: END code %0d", what, ends[0].code));
+      else fail($sformatf("%s: in %s after the rest, RX expected", what, status.state.name()));
+      ends.delete();
+      exp_set = 1'b0;
+      defaults();
+      return;
+    end
+    case (kind)
+      1: begin
+        wait_end(e);
+        if (e.code != CodeTimeoutMsg)
+          fail($sformatf("%s: END code %0d, TIMEOUT_MSG expected", what, e.code));
+        check_dur(t0, e.cycle, cfg.msg_timeout, {what, ": MSG_TIMEOUT in RX"});
+      end
+      2: begin
+        prov_k  = rand256();
+        prov_id = {$urandom, $urandom};
+        rx_put(msg_p2(prov_id, prov_k));
+        expect_end(CodeOk, what, 1'b1);
+        if (prov_value != prov_k)
+          fail($sformatf("%s: PROV_K %h, %h sent", what, prov_value, prov_k));
+        if (csr_id_h != prov_id) fail({what, ": ID_H not from P2"});
+      end
+      default: begin
+        arm_answer(0);
+        wait_end(e);
+        if (e.code != CodeOk)
+          fail($sformatf("%s: END code %0d after the real answer", what, e.code));
+        check_req(2, AU_D3, s_ra, s_rh, a_id, {what, ": SK"});
+        if (sk_loads != sk0 + 1) fail($sformatf("%s: %0d SK loads", what, sk_loads - sk0));
+        else if (sk_value != model_mac(AU_D3, s_ra, s_rh, a_id, bench_key))
+          fail({what, ": SK load with another value than the MAC SK"});
+        if (sk_clears == clr0) fail({what, ": no session key port clear at START"});
+      end
+    endcase
+    exp_set = 1'b0;
+    defaults();
+  endtask
+
+  task automatic arm_rest();
+    // The first IDLE cycle takes one byte of the rest, so 54 of 57 leaves
+    // two for RX; the rest of M4 (one byte) is always dropped in IDLE.
+    int splits[$] = '{1, 31, 54};
+    arm_rest_case(1, 5, EvAbort);
+    arm_rest_case(2, 16, EvClear);
+    arm_rest_case(2, 40, EvAlarm);
+    arm_rest_case(4, 5, -1);
+    arm_rest_case(4, 40, -1);
+    arm_rest_case(0, 5, EvAbort);
+    for (int ev = 0; ev < 4; ev++) begin
+      foreach (splits[i]) arm_rest_case(0, splits[i], ev);
+      arm_rest_case(3, 1, ev);
+    end
+  endtask
+
   // Lockout: a lockout starting at a counting END zeroizes K and the
   // session key port in that END cycle (checked by the END monitor); the
   // HEAD then answers NOKEY until a new key.
@@ -1883,6 +2082,7 @@ module tb_auth_fsm #(
         cuts();
         if (!IsArm) head_cut_more();
       end
+      "rest": if (IsArm) arm_rest();
       "lockout": lockout();
       "reset": resets(count);
       default: fail($sformatf("unknown test %s", test));
