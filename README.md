@@ -443,6 +443,12 @@ Controller:
   least 175 (ALL and SCREENED with early exit; 203 without, PURE 637 to 683,
   at the measured points); the benches that show it are built at MAX_VOTES
   1023, which has been through neither layout nor gate-level runs.
+- A ROUTE change while a committed group is partly transferred (legal while
+  idle) hands the rest of that group to the other route: after 1 to 0 the
+  host reads its tail through FIFO_DATA, after 0 to 1 the stream sink gets
+  the tail of a group the host began, so a sink that frames by `last` (the
+  key generator, the health monitor's stuck test) is misaligned. Found by a
+  review, not specified, no test.
 - The vote counts found for 95 % are good to about 7 %: on the same sample
   PURE needs 683 with early exit and 637 without, which should agree
   statistically. Counted per chip instead of per pair, PURE's standard error
@@ -538,6 +544,14 @@ Key generator:
   19 of 200 for ALL at V 203 and 14 of 100 for PURE at V 683 at REP_LEN 1. The
   controller's 95 % per-bit reliability does not make a 1,280-bit response
   reconstruct every time.
+- After an ABORT (or an alarm or error) in the RESP phase, the words of the
+  controller's committed group that the command did not take wait in the
+  controller's stream register and are taken by the next command, which
+  then ends with FRAMING, as does every later one until a group happens to
+  end where a command's count does; if the words left are a whole group, an
+  ENROLL completes over a shifted w. The specification makes the stream's
+  alignment the host's task (section 17) but names no way to recover short of
+  a controller reset. Found by a review; no test.
 - A KEY_CLEAR accepted in a command's completing cycle leaves `key_valid_o`
   high for one cycle. A misaligned stream whose last word happens to carry
   `resp_last_i` passes FRAMING and fails later with DECODE or CHECK.
