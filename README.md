@@ -165,13 +165,18 @@ Controller:
 - `make mutants`: 30 one-line faults on lines drawn once with `shuf` (seed
   5417; 21 in control logic): 29 caught by a bench, 1 (a zeroize value of a
   count that is reloaded before it is read) proved equivalent by eqy.
-- `make pnr` and `make pnr-report` (outside CI): the release RTL through the
-  OpenROAD flow on ASAP7 at 400 MHz with delays on all ports: every net
-  routed, no router DRC violation, setup and hold met at the WC and BC
-  corners (figures below). `make gate` on that run (release 1.0): the
-  synthesized and the routed netlists each left reset with every control
-  output known from unknown flop values in Icarus, and passed the top bench's
-  24 main-path runs in Verilator against the C model: 50 passed, 0 failed.
+- `make pnr` and `make pnr-report` (outside CI): this RTL through the
+  OpenROAD flow on ASAP7 at 400 MHz with a minimum and a maximum delay on
+  every port (flow/sojourn_puf.sdc: the budgets of ports wired to other
+  blocks add up to the period with theirs, and the macro's r1..r3 and done
+  are bounded to a period less 500 ps instead of a false path, specification
+  section 15): every net routed, no router DRC violation, setup and hold met
+  at the WC and BC corners over every path, port paths included (figures
+  below). `make gate` on the release 1.0 layout (the earlier constraints;
+  not run on this one): the synthesized and the routed netlists each left
+  reset with every control output known from unknown flop values in Icarus,
+  and passed the top bench's 24 main-path runs in Verilator against the C
+  model: 50 passed, 0 failed.
 
 - `make gate` (outside CI, this release's RTL, netlist from the flow's synth
   step): every flop's reset pin is driven by `rst_ni` and the flops without
@@ -202,9 +207,10 @@ environment module (tests/tb/health/common/tb_health_env.sv).
 - `make mutants`: 30 one-line faults (seed 6113, 19 in control logic), all 30
   caught by a bench.
 - `make pnr-health` and `make pnr-report-health` (outside CI, release 1.0
-  RTL, unchanged since): ASAP7 at 400 MHz with delays on all ports, every net
-  routed, no DRC violation, setup and hold met (figures below). `make gate`:
-  all 868 flops have a reset, reset from unknown values leaves every one
+  RTL, unchanged since, with this release's port constraints): ASAP7 at 400
+  MHz with a minimum and a maximum delay on every port, every net routed, no
+  DRC violation, setup and hold met over every path, port paths included
+  (figures below). `make gate` (on the earlier layout): all 868 flops have a reset, reset from unknown values leaves every one
   known, both probes caught, 14 top-bench runs against the model pass.
 
 Key generator (`puf_keygen`, doc/keygen.rst): RTL of every unit with
@@ -269,8 +275,11 @@ EVAL_CYCLES 4 and 7; every count, latency, RESULT word and verdict bit exact
 with the model. The fault/test matrix of doc/selftest.rst section 10 is
 measured over 16 chips per fault in the model's self-test. `make
 pnr-selftest` and `make pnr-report-selftest` (outside CI): ASAP7 at 400 MHz
-with delays on all ports, every net routed, no DRC violation, setup and hold
-met at WC and BC (figures below).
+with a minimum and a maximum delay on every port (the multiplexer's share of
+the controller-to-macro path 30 % of the period less the uncertainty, the
+macro's r1..r3 and done bounded to a period less 500 ps), every net routed,
+no DRC violation, setup and hold met at WC and BC over every path, port paths
+included (figures below).
 
 Link (`puf_link`, doc/link.rst): RTL with checkers: receiver (glitch filter,
 auto-baud on the preamble, edge classification, resynchronization),
@@ -381,8 +390,8 @@ head reset in each phase of the field story followed by a good session.
 | final-response reliability at V 7, the largest V legal at the default MAX_VOTES 7, delay 12, early exit / without: ALL; SCREENED; UNRELIABLE; PURE; no voting (mode OFF) | 0.8072 / 0.8030; 0.8072 / 0.8027; 0.7479 / 0.7478; 0.7152 / 0.7123; 0.6854 | (measured, no target; 95 % not reached, see the known issues) | `make test` (model measure) |
 | response stream throughput, FIFO depth 8 | 1 word per cycle | 1 word per cycle | `make test` (stream bench) |
 | health monitor alarm latency from the offending word | 4 cycles | 4 (doc/health.rst) | `make test` (health benches) |
-| health monitor layout, ASAP7, 400 MHz: nets routed, DRC, WC setup, BC hold worst slack | 7,163 of 7,163, 0, +634.83 ps, +1.22 ps | all, 0, >= 0, >= 0 | `make pnr-health`, `make pnr-report-health` |
-| health monitor area, standard cells after routing (without fill) | 960.9 um^2, 7,559 cells | | `make pnr-health`, `make pnr-report-health` |
+| health monitor layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 7,771 of 7,771, 0, +409.89 ps, +1.88 ps | all, 0, >= 0, >= 0 | `make pnr-health`, `make pnr-report-health` |
+| health monitor area, standard cells after routing (without fill) | 1,004.3 um^2, 8,161 cells | | `make pnr-health`, `make pnr-report-health` |
 | key generator, last response word to key_valid, reconstruction, REP_LEN 1 / 5 / 15 | 227 / 395 / 815 cycles | at most 1,000 | `make test` (keygen top bench) |
 | the same, enrollment | 142 / 310 / 730 cycles | at most 1,000 | `make test` (keygen top bench) |
 | key generator, failed reconstructions at 5 % input bit error, REP_LEN 5 | 0 of 300 | (measured, no target) | `make test` (keygen top bench) |
@@ -403,13 +412,13 @@ head reset in each phase of the field story followed by a good session.
 | the same, health monitor | 100 % / 100 % / 100 % / 47 of 47 | 90 % / 90 % / 90 % / all | `make coverage` |
 | the same, key generator | 100 % / 99.6 % / 99.5 % / 80 of 80 | 90 % / 90 % / 90 % / all | `make coverage` |
 | the same, self-test, link and authentication (not yet held to the targets) | self-test 98.9 % / 100 % / 100 % / none written; link 99.1 % / 96.9 % / 96.5 % / none written; authentication 99.2 % / 99.6 % / 99.3 % / none written | 90 % / 90 % / 90 % / all | `make coverage` |
-| self-test layout, ASAP7, 400 MHz, delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 15,692 of 15,692, 0, +586.16 ps, +0.27 ps | all, 0, >= 0, >= 0 | `make pnr-selftest`, `make pnr-report-selftest` |
-| self-test area, standard cells after routing (without fill) | 2,118.6 um^2, 16,463 cells | | `make pnr-selftest`, `make pnr-report-selftest` |
-| controller layout, ASAP7, 400 MHz, delays on all ports: nets routed | 13,580 of 13,580 | all | `make pnr`, `make pnr-report` |
+| self-test layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 16,376 of 16,376, 0, +258.54 ps, +4.77 ps | all, 0, >= 0, >= 0 | `make pnr-selftest`, `make pnr-report-selftest` |
+| self-test area, standard cells after routing (without fill) | 2,167.3 um^2, 17,144 cells | | `make pnr-selftest`, `make pnr-report-selftest` |
+| controller layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed | 14,110 of 14,110 | all | `make pnr`, `make pnr-report` |
 | router DRC violations | 0 | 0 | `make pnr`, `make pnr-report` |
-| setup worst slack after routing, WC corner | +467.16 ps | >= 0 | `make pnr`, `make pnr-report` |
-| hold worst slack after routing, BC corner | +4.56 ps | >= 0 | `make pnr`, `make pnr-report` |
-| controller area, standard cells after routing (without fill) | 1,834.6 um^2, 14,342 cells (11,775 after synthesis) | | `make pnr`, `make pnr-report` |
+| setup worst slack after routing, WC corner | +251.73 ps | >= 0 | `make pnr`, `make pnr-report` |
+| hold worst slack after routing, BC corner | +4.62 ps | >= 0 | `make pnr`, `make pnr-report` |
+| controller area, standard cells after routing (without fill) | 1,873.7 um^2, 14,872 cells | | `make pnr`, `make pnr-report` |
 | key generator layout, ASAP7, 400 MHz, delays on all ports, after global routing: WC setup worst slack, hold worst slack, hold violations | +332.41 ps, +10.07 ps, 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-keygen` (reports in build/keygen_pnr/reports) |
 | key generator area after synthesis | 4,476.9 um^2, 32,668 cells | | `make pnr-keygen` |
 | link layout, ASAP7, 400 MHz, delays on all ports, RTL before this release's link changes, after global routing: setup worst slack, hold worst slack, setup and hold violations | +510.19 ps, +5.49 ps, 0 and 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-link` (reports in build/link_pnr/reports) |
@@ -465,12 +474,13 @@ Controller:
   (one to four minutes of CPU each). Not measured on a quiet machine; the
   previous release's run (a loaded machine) took 3,754 s and an earlier one
   ran out of disk.
-- Layout (`make pnr`, outside CI) was run twice this release with the 10 ps
-  hold repair margin now in flow/config.mk, after three earlier runs had left
-  hold -1.41 ps, a stalled clock tree (20 ps margin) and -0.04 ps (5 ps
-  margin): on the previous RTL every target was met (WC setup +473.99 ps, BC
-  hold +5.35 ps), and on this release's RTL too (figures above). The hold
-  margin left is a few picoseconds, on sequencer and FIFO flop-to-flop paths.
+- Layout (`make pnr`, outside CI) with the 10 ps hold repair margin of
+  flow/config.mk: with minimum delays on the ports, hold repair buffers every
+  input against the ideal clock (the minimum input delay is a flop's
+  clock-to-output, not the driving block's clock insertion delay), which
+  costs area (1,873.7 um^2 against 1,834.6 with the earlier constraints) and
+  setup slack (+251.73 ps against +467.16). The hold margin left is a few
+  picoseconds, on sequencer flop-to-flop paths.
 - The gate-level runs are zero-delay and functional (no SDF), at the default
   parameters only. In the controller's gate run the 33 response-FIFO
   read-register flops (which have a reset) become unknown after reset,
@@ -508,9 +518,9 @@ Controller:
 
 Health monitor:
 
-- Its layout met hold by +1.22 ps at the fast corner (a group-count flop
-  to its neighbour), with the 5 ps hold repair margin of flow/health/config.mk;
-  one run was made.
+- Its layout met hold by +1.88 ps at the fast corner (a group-unit flop to
+  its neighbour), with the 5 ps hold repair margin of flow/health/config.mk;
+  one run was made with the present constraints.
 - Unit benches exist for the window and run units only; the tap, group,
   alarm, CSR and host units are seen through the block's outputs and
   registers (their line, branch and expression points are all hit).
@@ -577,9 +587,8 @@ Key generator:
 Self-test:
 
 - Its layout (`make pnr-selftest`, 10 ps hold repair margin) met hold by
-  +0.27 ps at the fast corner (result RAM read register to the Wishbone
-  read-data flop); one complete run (an earlier trial stopped in detailed
-  routing when its time ran out).
+  +4.77 ps at the fast corner (between two LFSR flops); one run with the
+  present constraints.
 - Stages below FIRST (46 at N_STAGES 64) are not judged: a dead stage there
   is caught by no test at the reset limits, because in the additive delay
   model (delay offset 10 against stage weights of sigma 1) its reliable flips
