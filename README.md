@@ -292,7 +292,12 @@ receiver never takes a SYNC frame for a duplicate, so a sender's reset can
 no longer lose its next message (doc/link.rst section 8.2). Frames start at
 the turnaround, back-off and ACK-timeout counts of sections 8.3 and 8.5
 exactly (the idle and ACK timers run one cycle ahead of the counts their
-registered compares stand for). Benches: receiver, transmitter and
+registered compares stand for). A CTRL write that changes ROUTE empties the
+TX buffer as TX_CTRL.CLEAR does, and one made while a message is partly
+taken (in the cycle of a client message's first transfer too, or while an
+RX frame is partly read) is answered with ERR, so no message mixes the two
+routes' bytes or is split between them (sections 10.3 and 12). Benches:
+receiver, transmitter and
 link-layer unit benches; a line-level bench in seven build variants against
 a bench encoder and decoder written from the specification (every frame
 type and length, host route, NAK, duplicates, lost ACK, retries, the SYNC
@@ -300,8 +305,10 @@ frame with its lost ACK, its exhausted attempts and a payload (FORMAT), a
 sender reset after its peer accepted a message, auto-baud from 16 to 65,535
 cycles per bit, clock offsets, class boundaries, glitches around the filter,
 cut frames, stuck line, collision and back-off, RX overflow, reset and
-disable mid-frame, interrupts, counters, ERR cases, frame-start timing to
-the cycle, at MAX_PAYLOAD 64, 8 and 255 and in both roles); a two-instance
+disable mid-frame, interrupts, counters, ERR cases, ROUTE changes with the
+host's bytes left unsent and in the cycle of a client transfer or with a
+frame partly read, frame-start timing to the cycle, at MAX_PAYLOAD 64, 8 and
+255 and in both roles); a two-instance
 bench on two clocks over a wired-AND line model with pull-up delay, glitches
 and bit errors (random traffic with a scoreboard of delivered messages at
 +10 % and -10 %, collisions, lost ACK, resets of either end mid-frame,
@@ -319,7 +326,9 @@ load, key and session key registers readable by no register, lockout unit,
 protocol sequencer, Wishbone slave). A message cut by an event while it is
 being offered to the link is completed to 256 zero-filled bytes, which the
 link drops as too long, so no half message is ever sent; one message is in
-the link at a time (section 7.6). PROV_K (ARM only) holds K from a good
+the link at a time (section 7.6). The rest of a received message that an
+END cut (or whose first byte the ARM dropped in IDLE) is taken and dropped
+to its last byte, never parsed as a message (section 7.4). PROV_K (ARM only) holds K from a good
 PROVISION answer until its last word is read, a clear, a lockout, an alarm
 or a self-test failure (section 15.1). A Python model of both roles (hmac,
 hashlib) with self-test on the RFC 4231 cases and the worked example, and a
@@ -331,7 +340,9 @@ lockout length from the model:
 - Sequencer unit bench of `puf_auth_fsm` alone in both roles, with the bench
   answering the HMAC requests from the C reference: every row of the HEAD
   table and every ARM step, malformed and truncated messages, each timeout,
-  link status, every event in every state, cuts in every sending step,
+  link status, every event in every state, cuts in every sending step, at
+  the ARM an M2 or M4 cut by each event and followed at once by START or
+  PROVISION,
   the constant-time compare (the same cycle count for a tag wrong in its
   first or its last byte), random stalls, reset; lockout unit bench (entry,
   doubling to the bound, refusals, the tick prescaler, saturation).
@@ -340,7 +351,9 @@ lockout length from the model:
   T_H, a replayed M3, a tampered T_A, truncated, long and wrong-type
   messages, timeouts in every wait, link failures, ABORT, CLEAR, reset,
   alarm and self-test failure in each of 19 steps of a session, a refusal
-  and a provisioning answer, cut messages, PROVISION with `provision_en_i`
+  and a provisioning answer, cut messages, M3 cut after 2 to 32 bytes by
+  ABORT, CLEAR or `alarm_i` with its rest still offered (also a rest that
+  reads as an M1), PROVISION with `provision_en_i`
   low and high, lockout doubling to the bound, counter saturation, ERR cases.
 - ARM bench (the bench plays the HEAD, the link and the arm's processor):
   good sessions with rng gaps, the key request interrupt and KEY_TIMEOUT, a
