@@ -1026,6 +1026,33 @@ module tb_link_single
     end
   endtask
 
+  // The host writes bytes into the TX buffer through TX_DATA, one write each.
+  task automatic host_bytes_write(input bytes_t bytes);
+    /*verilator unroll_disable*/
+    foreach (bytes[i]) reg_write(REG_TX_DATA, {24'h0, bytes[i]});
+  endtask
+
+  // A client message, already offered, that the DUT sends as the first of
+  // its sequence (SEQ 0 and SYNC 1, as after a disable: a SYNC frame, then
+  // the DATA frame), acknowledged by the peer at once and ended with status 0.
+  task automatic client_message_acked(input bytes_t payload, input string what);
+    wire_frame_t frame;
+    bit seq = 1'b0;
+    bit sync = 1'b1;
+    expect_message(seq, sync, payload, what, frame);
+    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
+    expect_status(0, what);
+  endtask
+
+  // The counters after one message sent as a SYNC frame and a DATA frame,
+  // each acknowledged at once: TX_FRAMES + 2, TX_ACKED + 1, the rest kept.
+  task automatic expect_message_acked_counts(input string what);
+    int unsigned delta[int];
+    delta[CNT_TX_FRAMES] = 2;
+    delta[CNT_TX_ACKED]  = 1;
+    expect_counts(delta, what);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -1388,8 +1415,7 @@ module tb_link_single
     /*verilator unroll_disable*/
     foreach (lengths[k]) begin
       bytes_t payload = random_bytes(lengths[k]);
-      /*verilator unroll_disable*/
-      foreach (payload[i]) reg_write(REG_TX_DATA, {24'h0, payload[i]});
+      host_bytes_write(payload);
       expect_reg(REG_TX_STATUS, payload.size(), "TX_STATUS.COUNT", 32'hFF);
       reg_write(REG_TX_CTRL, 32'h1);
       expect_reg(REG_TX_STATUS, 32'h100, "TX_STATUS busy", 32'h300);
@@ -1507,8 +1533,7 @@ module tb_link_single
 
     // Host bytes written and neither sent nor cleared; a disable keeps them.
     leftover = '{8'hA0, 8'hA1, 8'hA2};
-    /*verilator unroll_disable*/
-    foreach (leftover[i]) reg_write(REG_TX_DATA, {24'h0, leftover[i]});
+    host_bytes_write(leftover);
     expect_reg(REG_TX_STATUS, leftover.size(), "TX_STATUS with three unsent host bytes", 32'hF3FF);
     reg_write(REG_CTRL, 32'h0);
     expect_reg(REG_TX_STATUS, leftover.size(), "TX_STATUS.COUNT after the disable", 32'hFF);
@@ -1518,19 +1543,13 @@ module tb_link_single
     expect_reg(REG_TX_STATUS, 0, "TX_STATUS after the change to ROUTE 1", 32'h3FF);
     // The client's message is its DATA frame's whole payload (after the SYNC
     // exchange: the disable reset SEQ to 0 and SYNC to 1).
-    seq = 1'b0;
-    sync = 1'b1;
     payload = random_bytes(short_length);
     client_send(payload);
-    expect_message(seq, sync, payload, $sformatf(
-                   "client message of %0d bytes after host bytes left unsent", short_length),
-                   frame);
-    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
-    expect_status(0, $sformatf("client message of %0d bytes after the ROUTE change", short_length));
-    delta[CNT_TX_FRAMES] = 2;
-    delta[CNT_TX_ACKED]  = 1;
-    expect_counts(delta, "client message after the ROUTE change");
-    delta.delete();
+    client_message_acked(
+        payload, $sformatf(
+        "client message of %0d bytes after the ROUTE change, host bytes left unsent", short_length
+        ));
+    expect_message_acked_counts("client message after the ROUTE change");
 
     // A client message taken while disabled ends DISABLED; the way back to
     // ROUTE 0 leaves COUNT 0, and the host's next message carries only the
@@ -1543,8 +1562,7 @@ module tb_link_single
     expect_reg(REG_TX_STATUS, 0, "TX_STATUS after the change back to ROUTE 0", 32'h3FF);
     reg_write(REG_CTRL, CTRL_EN);
     payload = random_bytes(2);
-    /*verilator unroll_disable*/
-    foreach (payload[i]) reg_write(REG_TX_DATA, {24'h0, payload[i]});
+    host_bytes_write(payload);
     expect_reg(REG_TX_STATUS, payload.size(), "TX_STATUS.COUNT after the way back", 32'hFF);
     reg_write(REG_TX_CTRL, 32'h1);
     seq  = 1'b0;
@@ -1563,26 +1581,18 @@ module tb_link_single
     // a long client message fits (it would not with the host's bytes in
     // front of it).
     leftover = random_bytes(MAX_PAYLOAD < 3 ? MAX_PAYLOAD : 3);
-    /*verilator unroll_disable*/
-    foreach (leftover[i]) reg_write(REG_TX_DATA, {24'h0, leftover[i]});
+    host_bytes_write(leftover);
     expect_reg(REG_TX_STATUS, 32'h200 | leftover.size(), "TX_STATUS with DONE and unsent bytes",
                32'hF3FF);
     reg_write(REG_CTRL, 32'h0);
     reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE);
     route = 1'b1;
     expect_reg(REG_TX_STATUS, 0, "TX_STATUS (COUNT, DONE) after the change", 32'h3FF);
-    seq = 1'b0;
-    sync = 1'b1;
     payload = random_bytes(long_length);
     client_send(payload);
-    expect_message(seq, sync, payload, $sformatf("long client message (%0d bytes)", long_length),
-                   frame);
-    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
-    expect_status(0, $sformatf("client message of %0d bytes after the ROUTE change", long_length));
-    delta[CNT_TX_FRAMES] = 2;
-    delta[CNT_TX_ACKED]  = 1;
-    expect_counts(delta, "long client message after the ROUTE change");
-    delta.delete();
+    client_message_acked(payload, $sformatf(
+                         "long client message (%0d bytes) after the ROUTE change", long_length));
+    expect_message_acked_counts("long client message after the ROUTE change");
 
     // A full TX buffer of host bytes, then a client message of MAX_PAYLOAD.
     reg_write(REG_CTRL, CTRL_ROUTE);
@@ -1591,25 +1601,17 @@ module tb_link_single
     expect_reg(REG_TX_STATUS, 0, "TX_STATUS after the second way back", 32'h3FF);
     reg_write(REG_CTRL, CTRL_EN);
     leftover = random_bytes(MAX_PAYLOAD);
-    /*verilator unroll_disable*/
-    foreach (leftover[i]) reg_write(REG_TX_DATA, {24'h0, leftover[i]});
+    host_bytes_write(leftover);
     expect_reg(REG_TX_STATUS, MAX_PAYLOAD, "TX_STATUS with a full buffer of host bytes", 32'hFF);
     reg_write(REG_CTRL, 32'h0);
     reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE);
     route = 1'b1;
     expect_reg(REG_TX_STATUS, 0, "TX_STATUS after the change from a full buffer", 32'h3FF);
-    seq = 1'b0;
-    sync = 1'b1;
     payload = random_bytes(MAX_PAYLOAD);
     client_send(payload);
-    expect_message(seq, sync, payload, "client message of MAX_PAYLOAD bytes after a full buffer",
-                   frame);
-    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
-    expect_status(0, "client message of MAX_PAYLOAD bytes after the ROUTE change");
-    delta[CNT_TX_FRAMES] = 2;
-    delta[CNT_TX_ACKED]  = 1;
-    expect_counts(delta, "MAX_PAYLOAD client message after the ROUTE change");
-    delta.delete();
+    client_message_acked(
+        payload, "client message of MAX_PAYLOAD bytes after the ROUTE change from a full buffer");
+    expect_message_acked_counts("MAX_PAYLOAD client message after the ROUTE change");
 
     // A disable that keeps ROUTE keeps the host's unsent bytes (section 12),
     // also across a CTRL write that changes only OD: SEND then sends exactly
@@ -1619,8 +1621,7 @@ module tb_link_single
     route = 1'b0;
     reg_write(REG_CTRL, CTRL_EN);
     payload = random_bytes(few_length);
-    /*verilator unroll_disable*/
-    foreach (payload[i]) reg_write(REG_TX_DATA, {24'h0, payload[i]});
+    host_bytes_write(payload);
     reg_write(REG_CTRL, 32'h0);
     expect_reg(REG_TX_STATUS, payload.size(), "TX_STATUS.COUNT while disabled", 32'hFF);
     od_mode = 1'b1;
@@ -1637,9 +1638,7 @@ module tb_link_single
     peer_reply_after(frame.end_ns, TYPE_ACK, seq);
     wait_cycles(10 + 3 * bit_cycles);
     expect_reg(REG_TX_STATUS, 32'h200, "TX_STATUS done after the kept bytes", 32'hF3FF);
-    delta[CNT_TX_FRAMES] = 2;
-    delta[CNT_TX_ACKED]  = 1;
-    expect_counts(delta, "host bytes kept across a disable");
+    expect_message_acked_counts("host bytes kept across a disable");
   endtask
 `else
   task automatic test_route_clear();
@@ -1662,10 +1661,7 @@ module tb_link_single
   task automatic test_route_race_tx();
     int unsigned delta[int];
     wb_rsp_t rsp;
-    wire_frame_t frame;
     bytes_t payload;
-    bit seq;
-    bit sync;
     route   = 1'b1;
     od_mode = 1'b0;
     configure();  // CTRL = EN | ROUTE, push-pull
@@ -1732,15 +1728,9 @@ module tb_link_single
     // waiting client message is sent whole and acknowledged.
     reg_write(REG_CTRL, CTRL_EN | CTRL_ROUTE);
     route = 1'b1;
-    seq   = 1'b0;
-    sync  = 1'b1;
-    expect_message(seq, sync, payload, "client message after the ROUTE changes", frame);
-    peer_reply_after(frame.end_ns, TYPE_ACK, seq);
-    expect_status(0, "client message after the ROUTE changes");
+    client_message_acked(payload, "client message after the ROUTE changes");
     expect_reg(REG_TX_STATUS, 0, "TX_STATUS.BUSY and DONE after the client message", 32'h300);
-    delta[CNT_TX_FRAMES] = 2;
-    delta[CNT_TX_ACKED]  = 1;
-    expect_counts(delta, "client message after the ROUTE changes");
+    expect_message_acked_counts("client message after the ROUTE changes");
   endtask
 `else
   task automatic test_route_race_tx();
@@ -1775,8 +1765,7 @@ module tb_link_single
     wait_quiet(peer_turnaround);
     peer_data(seq, 1'b0, second);
     expect_answer(TYPE_ACK, seq, "second DATA frame");
-    /*verilator unroll_disable*/
-    foreach (unsent[i]) reg_write(REG_TX_DATA, {24'h0, unsent[i]});
+    host_bytes_write(unsent);
     expect_reg(REG_RX_STATUS, rx_status_value(2, first.size(), first.size()),
                "RX_STATUS with two frames, none read");
     expect_reg(REG_RX_DATA, {23'h0, 1'b0, first[0]}, "RX_DATA, the first frame's first byte");
