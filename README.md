@@ -314,7 +314,10 @@ and bit errors (random traffic with a scoreboard of delivered messages at
 +10 % and -10 %, collisions, lost ACK, resets of either end mid-frame,
 clock sweeps to the first failing point, message rate). CRC values come from
 Python's `binascii.crc_hqx` (tests/cases/link_crc16_vectors.txt with its
-generator). One run fails today (known issues).
+generator). One run fails today (known issues). `make pnr-link` and `make
+pnr-report-link` (outside CI): ASAP7 at 400 MHz with a minimum and a maximum
+delay on every port, every net routed, no DRC violation, setup and hold met
+at WC and BC over every path, port paths included (figures below).
 
 Authentication (`puf_auth`, doc/auth.rst): specification of the three-pass
 protocol of ISO/IEC 9798-4 with HMAC-SHA-256 (message bytes, MAC inputs,
@@ -434,8 +437,8 @@ head reset in each phase of the field story followed by a good session.
 | controller area, standard cells after routing (without fill) | 1,873.7 um^2, 14,872 cells | | `make pnr`, `make pnr-report` |
 | key generator layout, ASAP7, 400 MHz, delays on all ports, after global routing: WC setup worst slack, hold worst slack, hold violations | +332.41 ps, +10.07 ps, 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-keygen` (reports in build/keygen_pnr/reports) |
 | key generator area after synthesis | 4,476.9 um^2, 32,668 cells | | `make pnr-keygen` |
-| link layout, ASAP7, 400 MHz, delays on all ports, RTL before this release's link changes, after global routing: setup worst slack, hold worst slack, setup and hold violations | +510.19 ps, +5.49 ps, 0 and 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-link` (reports in build/link_pnr/reports) |
-| link area after synthesis / after global routing | 2,099.7 um^2, 14,742 cells / 2,355 um^2 (45 % utilization), 18,206 instances | | `make pnr-link` |
+| link layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 17,939 of 17,939, 0, +135.97 ps, +1.25 ps | all, 0, >= 0, >= 0 | `make pnr-link`, `make pnr-report-link` |
+| link area, standard cells after routing (without fill) | 2,414.7 um^2, 18,810 cells | | `make pnr-link`, `make pnr-report-link` |
 | authentication layout, the same conditions (RTL before this release's authentication changes): setup worst slack, hold worst slack, setup and hold violations | +702.71 ps, +5.12 ps, 0 and 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-auth` (reports in build/auth_pnr/reports) |
 | authentication area after synthesis / after global routing | 3,804.9 um^2, 27,196 cells / 4,113 um^2 (43 % utilization), 32,154 instances | | `make pnr-auth` |
 | CI wall time on this machine (8 cores, a clean clone, beside two layout runs): test 2,644 s (lint 82 s and elab 33 s beside it), coverage 12 s, formal 17 s, mutants 355 s; build/ at most 1,181 MB | 3,032 s | about 30 minutes, `make test` about 10 | `bash .ci/run` |
@@ -641,13 +644,11 @@ Link:
   lets a repeat of a frame it had already accepted through a second time
   (doc/link.rst section 16). Frames injected by a third party with the SEQ
   one end would use next make that end's next message a silent duplicate.
-- Layout (`make pnr-link`, outside CI, 5 ps hold repair margin): one run,
-  on the link RTL before this release's timer and SYNC changes, passed global
-  routing with setup and hold met (figures above) and was still in the
-  detailed router (3,464 violations after its first iteration, on a loaded
-  machine with two router threads) when this release was cut: no routed
-  result, so routing, DRC and post-route setup and hold are not shown, and
-  the changed RTL has not been through the flow.
+- Layout (`make pnr-link`, outside CI, 5 ps hold repair margin): hold is
+  met by +1.25 ps at the fast corner (a receiver history flop's own enable
+  loop), and setup by +135.97 ps, on a RAM read register to
+  `cli_rx_last_o` path within the 40 % that a block output has. `make gate`
+  has not been run on this layout.
 - Collision read-back needs FILTER + rise time + 4 <= half a bit: FILTER 5 at
   16 cycles per bit makes every frame collide. A line stuck high is reported
   as COLLISION. Under a continuous stream from one end the other end gets
