@@ -150,9 +150,8 @@ def read_no_reset(block, errors, kind="no_reset"):
     return entries
 
 
-def structure(netlist, block):
-    """(failures, flops with reset, flops without reset and their reasons, text)."""
-    failures, lines = [], []
+def reset_and_tie_nets(netlist):
+    """(nets driven by rst_ni through buffers, nets tied high)."""
     reset_nets = {"rst_ni"}
     tie_high = {"1'h1", "1'b1"}
     changed = True
@@ -169,6 +168,13 @@ def structure(netlist, block):
                 if out not in reset_nets:
                     reset_nets.add(out)
                     changed = True
+    return reset_nets, tie_high
+
+
+def structure(netlist, block):
+    """(failures, flops with reset, flops without reset and their reasons, text)."""
+    failures, lines = [], []
+    reset_nets, tie_high = reset_and_tie_nets(netlist)
     with_reset, without_reset = [], []
     no_reset = read_no_reset(block, failures, "no_reset")
     used = {}
@@ -393,12 +399,20 @@ def probe_copies(netlist, spec, out):
     if len(inst) != 1:
         return None, f"probe flop {spec['probe']}: {len(inst)} cells"
     ctype, name, pins = inst[0]
-    reset_pin = "RESETN" if pins.get("RESETN") == "rst_ni" else "SETN"
+    # The reset pin is the one on rst_ni or a buffer of it (hold repair may
+    # buffer the reset input); the other is tied high and takes its place.
+    reset_nets, _ = reset_and_tie_nets(netlist)
+    reset_pin = "RESETN" if pins.get("RESETN") in reset_nets else "SETN"
     other = "SETN" if reset_pin == "RESETN" else "RESETN"
+    if pins.get(reset_pin) not in reset_nets or other not in pins:
+        return None, f"probe flop {spec['probe']}: no reset pin on rst_ni"
     start = netlist.text.index(f"{ctype} {name} ")
     end = netlist.text.index(");", start) + 2
     cell_text = netlist.text[start:end]
-    cut = cell_text.replace(f".{reset_pin}(rst_ni)", f".{reset_pin}({pins[other]})")
+    cut = re.sub(rf"\.{reset_pin}\(\s*{re.escape(ref(pins[reset_pin]))}\s*\)",
+                 lambda _: f".{reset_pin}({ref(pins[other])})", cell_text)
+    if cut == cell_text:
+        return None, f"probe flop {spec['probe']}: its reset connection not found in the netlist"
     plain = (f"DFFHQNx1_ASAP7_75t_R {name} (\n    .CLK({ref(pins['CLK'])}),\n"
              f"    .D({ref(pins['D'])}),\n    .QN({ref(pins['QN'])})\n  );")
     copies = []
