@@ -172,11 +172,12 @@ Controller:
   are bounded to a period less 500 ps instead of a false path, specification
   section 15): every net routed, no router DRC violation, setup and hold met
   at the WC and BC corners over every path, port paths included (figures
-  below). `make gate` on the release 1.0 layout (the earlier constraints;
-  not run on this one): the synthesized and the routed netlists each left
-  reset with every control output known from unknown flop values in Icarus,
-  and passed the top bench's 24 main-path runs in Verilator against the C
-  model: 50 passed, 0 failed.
+  below). `make gate` on this layout: the synthesized and the routed
+  netlists each have every reset pin on `rst_ni` (through the buffers that
+  hold repair put on it), leave reset with every flop that has a reset and
+  every output known from unknown flop values in Icarus, have both probes
+  caught, and pass the top bench's 24 main-path runs in Verilator against
+  the C model: 56 passed, 0 failed.
 
 - `make gate` (outside CI, this release's RTL, netlist from the flow's synth
   step): every flop's reset pin is driven by `rst_ni` and the flops without
@@ -210,8 +211,10 @@ environment module (tests/tb/health/common/tb_health_env.sv).
   RTL, unchanged since, with this release's port constraints): ASAP7 at 400
   MHz with a minimum and a maximum delay on every port, every net routed, no
   DRC violation, setup and hold met over every path, port paths included
-  (figures below). `make gate` (on the earlier layout): all 868 flops have a reset, reset from unknown values leaves every one
-  known, both probes caught, 14 top-bench runs against the model pass.
+  (figures below). `make gate` on this layout: all 868 flops have a reset,
+  reset from unknown values leaves every one known, both probes caught, 14
+  top-bench runs against the model pass on each netlist: 36 passed, 0
+  failed.
 
 Key generator (`puf_keygen`, doc/keygen.rst): RTL of every unit with
 checkers. ENROLL, RECONSTRUCT and ABORT are registered in the CSRs (STATUS.BUSY
