@@ -444,7 +444,7 @@ head reset in each phase of the field story followed by a good session.
 | link area, standard cells after routing (without fill) | 2,414.7 um^2, 18,810 cells | | `make pnr-link`, `make pnr-report-link` |
 | authentication layout, the same conditions (RTL before this release's authentication changes): setup worst slack, hold worst slack, setup and hold violations | +702.71 ps, +5.12 ps, 0 and 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-auth` (reports in build/auth_pnr/reports) |
 | authentication area after synthesis / after global routing | 3,804.9 um^2, 27,196 cells / 4,113 um^2 (43 % utilization), 32,154 instances | | `make pnr-auth` |
-| CI wall time on this machine (8 cores, a clean clone, beside two layout runs): test 2,644 s (lint 82 s and elab 33 s beside it), coverage 12 s, formal 17 s, mutants 355 s; build/ at most 1,181 MB | 3,032 s | about 30 minutes, `make test` about 10 | `bash .ci/run` |
+| CI wall time on this machine (8 cores, a clean clone, beside two layout runs): test 2,167 s (608 bench runs; lint 61 s and elab 20 s beside it), coverage 4 s, formal 11 s, mutants 233 s; build/ at most 1,061 MB | 2,417 s | about 30 minutes, `make test` about 10 | `bash .ci/run` |
 
 The reliability standard error at the vote counts found is 0.27 % to 0.29 %.
 
@@ -482,10 +482,10 @@ Controller:
   statistically. Counted per chip instead of per pair, PURE's standard error
   with early exit is 0.32 %, just over the 0.3 % the sample is sized for.
 - CI time: one `bash .ci/run` on a clean clone of this release, beside two
-  layout runs (four router threads in all), took `make test` 2,644 s (595
-  bench runs and the model steps; lint 82 s and elab 33 s beside it),
-  coverage 12 s, formal 17 s, mutants 355 s: 3,032 s in all, with build/ at
-  most 1,181 MB. That is far over the ten minutes of `make test` and the half
+  layout runs (six router threads in all) and, at its start, two `make gate`
+  runs, took `make test` 2,167 s (608 bench runs and the model steps; lint
+  61 s and elab 20 s beside it), coverage 4 s, formal 11 s, mutants 233 s:
+  2,417 s in all, with build/ at most 1,061 MB. That is far over the ten minutes of `make test` and the half
   hour of the whole run that the requirements aim at. The builds dominate
   (the authentication ARM bench's Verilator front end alone runs for over ten
   minutes; the link, system and authentication pair benches build at -O1 for
