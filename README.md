@@ -491,8 +491,8 @@ Controller:
   minutes; the link, system and authentication pair benches build at -O1 for
   their long runs), then the system bench's and the link pair bench's runs
   (one to four minutes of CPU each). Not measured on a quiet machine; the
-  previous release's run (a loaded machine) took 3,754 s and an earlier one
-  ran out of disk.
+  previous two runs took 3,032 s and 3,754 s (loaded machines) and an
+  earlier one ran out of disk.
 - Layout (`make pnr`, outside CI) with the 10 ps hold repair margin of
   flow/config.mk: with minimum delays on the ports, hold repair buffers every
   input against the ideal clock (the minimum input delay is a flop's
