@@ -375,6 +375,10 @@ lockout length from the model:
   M2 and M3 replayed onto the wire, tampered bytes with a recomputed CRC,
   glitches and bit errors the link recovers from, resets of either end in
   seven phases followed by a good session.
+- `make pnr-auth` and `make pnr-report-auth` (outside CI, ROLE HEAD): ASAP7 at
+  400 MHz with a minimum and a maximum delay on every port, every net
+  routed, no DRC violation, setup and hold met at WC and BC over every path,
+  port paths included (figures below).
 
 System bench (tests/tb/system/stories): the head (the controller with
 the macro model behind `puf_selftest`'s multiplexer, `puf_health` on the
@@ -442,8 +446,8 @@ head reset in each phase of the field story followed by a good session.
 | key generator area after synthesis | 4,476.9 um^2, 32,668 cells | | `make pnr-keygen` |
 | link layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 17,939 of 17,939, 0, +135.97 ps, +1.25 ps | all, 0, >= 0, >= 0 | `make pnr-link`, `make pnr-report-link` |
 | link area, standard cells after routing (without fill) | 2,414.7 um^2, 18,810 cells | | `make pnr-link`, `make pnr-report-link` |
-| authentication layout, the same conditions (RTL before this release's authentication changes): setup worst slack, hold worst slack, setup and hold violations | +702.71 ps, +5.12 ps, 0 and 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-auth` (reports in build/auth_pnr/reports) |
-| authentication area after synthesis / after global routing | 3,804.9 um^2, 27,196 cells / 4,113 um^2 (43 % utilization), 32,154 instances | | `make pnr-auth` |
+| authentication layout (ROLE HEAD), ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 32,771 of 32,771, 0, +22.84 ps, +0.57 ps | all, 0, >= 0, >= 0 | `make pnr-auth`, `make pnr-report-auth` |
+| authentication area, standard cells after routing (without fill) | 4,238.0 um^2, 33,823 cells | | `make pnr-auth`, `make pnr-report-auth` |
 | CI wall time on this machine (8 cores, a clean clone, beside two layout runs): test 2,167 s (608 bench runs; lint 61 s and elab 20 s beside it), coverage 4 s, formal 11 s, mutants 233 s; build/ at most 1,061 MB | 2,417 s | about 30 minutes, `make test` about 10 | `bash .ci/run` |
 
 The reliability standard error at the vote counts found is 0.27 % to 0.29 %.
@@ -663,11 +667,15 @@ Link:
 
 Authentication:
 
-- Layout (`make pnr-auth`, outside CI): one run, on the RTL before this
-  release's message-cut and PROV_K changes, passed global routing with setup
-  and hold met (figures above) and was in its first detailed-routing
-  iteration when this release was cut: no routed result, and the changed RTL
-  has not been through the flow.
+- Layout (`make pnr-auth`, outside CI, 5 ps hold repair margin): the first
+  run with this release's port constraints stopped in clock tree synthesis
+  (RSZ-0060: 6,146 hold buffers, the flow's limit, with -98 ps left), since
+  hold repair buffers every input against the ideal clock; the second, with
+  no hold check on `key_i`, `id_h_i` and `provision_en_i` (held or static,
+  flow/auth/puf_auth.sdc gives why), inserted 3,120 and met every target.
+  The margins left are small: setup +22.84 ps (Wishbone address to the
+  interrupt flop, within the host's 70 %), hold +0.57 ps (a SHA-256 schedule
+  flop to its neighbour). `make gate` has no authentication entry.
 - No coverage test plan, proofs or planted faults yet; its coverage figures
   are printed by `make coverage` and not held to the targets. No planted
   fault has shown that the benches' own checks (without the bound checkers)
