@@ -89,7 +89,9 @@ then runs, each timed:
   parameter sets and fails on a latch, a combinational loop, an undriven or a
   multiply driven net.
 - `make test`: the model steps (controller model self-test and measurements
-  with the reliability target, galois check, NumPy cross-check; the health,
+  with the reliability and GSAC targets, which fail the step when one is
+  missed and not listed as `model/<name>` in tests/known_issues.txt, or when
+  a measurement is missing or unparsed; galois check, NumPy cross-check; the health,
   key generator, self-test and authentication models' self-tests; the key
   generator's Python cross-check against its C model, galois and hashlib)
   beside every unit and top-level bench of every block
