@@ -256,6 +256,10 @@ message.
   key cleared on acknowledge; each also a bound concurrent assertion.
 - `make mutants`: 30 one-line faults (seed 7229, 16 in control logic): 29
   caught by a bench, 1 waived with its reason in the table.
+- `make pnr-keygen` and `make pnr-report-keygen` (outside CI): ASAP7 at 400
+  MHz with a minimum and a maximum delay on every port, every net routed, no
+  DRC violation, setup and hold met at WC and BC over every path, port paths
+  included (figures below).
 - `make gate` (outside CI, netlist from the flow's synth step): every reset
   pin driven by `rst_ni`, the flops without reset are the helper RAM array,
   reset from unknown values leaves every reset flop known, both probes
@@ -444,8 +448,8 @@ head reset in each phase of the field story followed by a good session.
 | setup worst slack after routing, WC corner | +251.73 ps | >= 0 | `make pnr`, `make pnr-report` |
 | hold worst slack after routing, BC corner | +4.62 ps | >= 0 | `make pnr`, `make pnr-report` |
 | controller area, standard cells after routing (without fill) | 1,873.7 um^2, 14,872 cells | | `make pnr`, `make pnr-report` |
-| key generator layout, ASAP7, 400 MHz, delays on all ports, after global routing: WC setup worst slack, hold worst slack, hold violations | +332.41 ps, +10.07 ps, 0 (detailed routing not finished) | all nets routed, 0 DRC, >= 0 at WC and BC | `make pnr-keygen` (reports in build/keygen_pnr/reports) |
-| key generator area after synthesis | 4,476.9 um^2, 32,668 cells | | `make pnr-keygen` |
+| key generator layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 38,711 of 38,711, 0, +13.25 ps, +3.61 ps | all, 0, >= 0, >= 0 | `make pnr-keygen`, `make pnr-report-keygen` |
+| key generator area, standard cells after routing (without fill) | 5,026.6 um^2, 40,367 cells | | `make pnr-keygen`, `make pnr-report-keygen` |
 | link layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 17,939 of 17,939, 0, +135.97 ps, +1.25 ps | all, 0, >= 0, >= 0 | `make pnr-link`, `make pnr-report-link` |
 | link area, standard cells after routing (without fill) | 2,414.7 um^2, 18,810 cells | | `make pnr-link`, `make pnr-report-link` |
 | authentication layout (ROLE HEAD), ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 32,771 of 32,771, 0, +22.84 ps, +0.57 ps | all, 0, >= 0, >= 0 | `make pnr-auth`, `make pnr-report-auth` |
@@ -562,15 +566,12 @@ Health monitor:
 
 Key generator:
 
-- Layout (`make pnr-keygen`, outside CI, 10 ps hold repair margin) was
-  started twice: the first run, on the RTL before this release's changes,
-  was stopped in detailed routing when the RTL changed; the second, on this
-  RTL, passed global routing with setup +332.41 ps at the slow corner and no
-  hold violation (worst +10.07 ps), and was stopped for time in the
-  detailed router, with 8,117 violations left after its first iteration
-  (about 75 minutes of routing on a loaded machine). So there is no routed
-  result: routing, DRC and post-route setup and hold at WC and BC are not
-  shown, and `make gate` ran on the netlist of the flow's synth step only.
+- Layout (`make pnr-keygen`, outside CI, 10 ps hold repair margin): the
+  third run, the first with this release's port constraints, is the first
+  routed result (the two before were stopped in detailed routing for time).
+  Its setup margin is small, +13.25 ps on the Wishbone write address to the
+  helper RAM's row enables (within the host's 70 % of the period, through
+  the hold buffers that the minimum input delay puts on the address).
 - Fed by the controller, reconstructions fail where a chip has a marginal
   stage-1 bit: its flip changes the feedback and with it the whole response,
   beyond what the code corrects. The bench's counts are one chip per run and
