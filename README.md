@@ -260,10 +260,11 @@ message.
   MHz with a minimum and a maximum delay on every port, every net routed, no
   DRC violation, setup and hold met at WC and BC over every path, port paths
   included (figures below).
-- `make gate` (outside CI, netlist from the flow's synth step): every reset
-  pin driven by `rst_ni`, the flops without reset are the helper RAM array,
-  reset from unknown values leaves every reset flop known, both probes
-  caught, 14 top-bench runs at REP_LEN 5 against the model pass.
+- `make gate` on that layout (outside CI; the synthesized and the routed
+  netlists): every reset pin driven by `rst_ni`, the flops without reset are
+  the helper RAM array, reset from unknown values leaves every reset flop
+  known, both probes caught, 14 top-bench runs at REP_LEN 5 against the
+  model pass on each netlist: 36 passed, 0 failed.
 
 Self-test (`puf_selftest`, doc/selftest.rst): RTL with checkers: the AND-OR
 multiplexer on the macro inputs with the ownership hand-over rule, a 127-bit
