@@ -680,13 +680,31 @@ module tb_auth_fsm #(
     exp_set  = 1'b1;
   endtask
 
+  // Holds the offered byte until the sequencer takes it; after max_wait
+  // cycles without ready the offer is withdrawn and taken is 0.
+  task automatic rx_hold_until_taken(input int unsigned max_wait, output bit taken);
+    int unsigned waited = 0;
+    taken = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (rx_ready) break;
+      if (++waited > max_wait) begin
+        @(negedge clk);
+        rx_valid = 1'b0;
+        rx_last  = 1'b0;
+        return;
+      end
+    end
+    taken = 1'b1;
+  endtask
+
   // One message on the RX stream with random gaps; returns whether all of
   // it was taken within max_wait cycles per byte.
   int unsigned rx_last_cycle = 0;
   task automatic rx_send(input bytes_t m, output bit taken, input int unsigned max_wait = 20000);
+    bit byte_taken;
     taken = 1'b0;
     foreach (m[i]) begin
-      int unsigned waited = 0;
       @(negedge clk);
       while ($urandom_range(
           99
@@ -698,16 +716,8 @@ module tb_auth_fsm #(
       rx_valid = 1'b1;
       rx_data  = m[i];
       rx_last  = (i == m.size() - 1);
-      forever begin
-        @(posedge clk);
-        if (rx_ready) break;
-        if (++waited > max_wait) begin
-          @(negedge clk);
-          rx_valid = 1'b0;
-          rx_last  = 1'b0;
-          return;
-        end
-      end
+      rx_hold_until_taken(max_wait, byte_taken);
+      if (!byte_taken) return;
       if (rx_last) rx_last_cycle = cycle;
     end
     @(negedge clk);
@@ -1808,10 +1818,10 @@ module tb_auth_fsm #(
   // before END. Runs beside the exchange; rx_cut_done at its end.
   task automatic rx_send_whole(input bytes_t m, input int at, input int ev);
     bit raised = 1'b0;
+    bit byte_taken;
     rx_cut_taken = 0;
     rx_cut_done  = 1'b0;
     foreach (m[i]) begin
-      int unsigned waited = 0;
       @(negedge clk);
       if (raised) drop_events();
       raised   = 1'b0;
@@ -1822,16 +1832,8 @@ module tb_auth_fsm #(
         raise_event(ev);
         raised = 1'b1;
       end
-      forever begin
-        @(posedge clk);
-        if (rx_ready) break;
-        if (++waited > 5000) begin
-          @(negedge clk);
-          rx_valid = 1'b0;
-          rx_last  = 1'b0;
-          return;
-        end
-      end
+      rx_hold_until_taken(5000, byte_taken);
+      if (!byte_taken) return;
       rx_cut_taken++;
     end
     @(negedge clk);
