@@ -50,6 +50,7 @@ module puf_keygen
   logic                               csr_fsm_enroll;
   logic                               csr_fsm_reconstruct;
   logic                               csr_fsm_abort;
+  logic                               csr_key_revoke;
   logic                               csr_key_clear;
   logic           [  KG_KEY_ID_W-1:0] csr_kdf_key_id;
   logic           [ KG_TIMEOUT_W-1:0] csr_fsm_resp_timeout;
@@ -138,6 +139,7 @@ module puf_keygen
       .csr_fsm_enroll_o      (csr_fsm_enroll),
       .csr_fsm_reconstruct_o (csr_fsm_reconstruct),
       .csr_fsm_abort_o       (csr_fsm_abort),
+      .csr_key_revoke_o      (csr_key_revoke),
       .csr_key_clear_o       (csr_key_clear),
       .csr_kdf_key_id_o      (csr_kdf_key_id),
       .csr_fsm_resp_timeout_o(csr_fsm_resp_timeout),
@@ -305,6 +307,7 @@ module puf_keygen
       .rst_ni,
       .fsm_key_load_i  (fsm_key_load),
       .sha_key_digest_i(sha_fsm_digest),
+      .csr_key_revoke_i(csr_key_revoke),
       .csr_key_clear_i (csr_key_clear),
       .key_ack_i,
       .key_valid_o,

@@ -21,6 +21,7 @@ module puf_kg_csr
     output logic                              csr_fsm_enroll_o,
     output logic                              csr_fsm_reconstruct_o,
     output logic                              csr_fsm_abort_o,
+    output logic                              csr_key_revoke_o,
     output logic                              csr_key_clear_o,
     output logic           [ KG_KEY_ID_W-1:0] csr_kdf_key_id_o,
     output logic           [KG_TIMEOUT_W-1:0] csr_fsm_resp_timeout_o,
@@ -85,8 +86,9 @@ module puf_kg_csr
   assign csr_wr_rng_timeout = host_csr_req_i.wr && (host_csr_req_i.sel == KG_CSR_RNG_TIMEOUT);
 
   // CTRL requests are registered, so no path runs from the Wishbone inputs
-  // into the command FSM or the key register: each request flop is high for
-  // the one cycle after the write's acceptance. Busy (from the FSM's status)
+  // into the command FSM or the key itself (only into the key port's valid
+  // flop, below): each request flop is high for the one cycle after the
+  // write's acceptance. Busy (from the FSM's status)
   // covers that cycle of a start. The host interface refuses a start while
   // busy and a write with both starts; the gates here keep each request to
   // its own state regardless.
@@ -115,6 +117,10 @@ module puf_kg_csr
   assign csr_fsm_enroll_o = csr_enroll_q;
   assign csr_fsm_reconstruct_o = csr_reconstruct_q;
   assign csr_fsm_abort_o = csr_abort_q;
+  // The key port's valid drops in the acceptance cycle itself (one flop's
+  // input), so that the key, cleared by the registered request, never changes
+  // at an edge at which a consumer may take it.
+  assign csr_key_revoke_o = csr_key_clear_d;
   assign csr_key_clear_o = csr_key_clear_q;
   assign csr_start_q = csr_enroll_q || csr_reconstruct_q;
 
