@@ -43,12 +43,16 @@ constrain_inputs $block_in_max $in_min [list key_valid_i key_i* rng_valid_i rng_
 constrain_outputs $block_out_max $out_min [list lnk_tx_valid_o lnk_tx_data_o* lnk_tx_last_o \
                                              lnk_rx_ready_o key_ack_o rng_ready_o sk_valid_o sk_o*]
 
-# Hold is not checked where the value is held across every edge at which it
-# is taken: key_i is a flop of the key generator that changes only while
-# key_valid_i is low or after key_ack_o (key generator specification section
-# 14), and the sequencer takes it in one cycle with key_valid_i high, so it is
-# stable one edge before and after that take (key_valid_i itself keeps its hold
-# check); id_h_i and provision_en_i are fuse or tie levels. Their setup stays
-# timed. Without this, hold repair against the ideal-clock minimum above
-# needs more buffers on these 321 bits than the flow allows (RSZ-0060).
-set_false_path -hold -from [get_ports {key_i* id_h_i* provision_en_i}]
+# key_i is a flop of the key generator that changes only at an edge whose
+# preceding cycle has key_valid_i low or key_ack_o high (key generator
+# specification section 14), and the sequencer takes it only at an edge whose
+# preceding cycle has key_valid_i high and key_ack_o low. So key_i never
+# changes at a take edge: it holds for a period after each take, and its hold
+# check is against the edge one period earlier. key_valid_i keeps its
+# ordinary hold check.
+set_multicycle_path -hold 1 -from [get_ports key_i*]
+
+# id_h_i is a constant; provision_en_i is a one-time bit that the integrator
+# changes only while no session runs (section 7), so neither changes at an
+# edge at which it is read: no hold check. Their setup stays timed.
+set_false_path -hold -from [get_ports {id_h_i* provision_en_i}]
