@@ -497,9 +497,15 @@ leave 30 % of the period to the host bus in each direction; the ports to
 other blocks of the project split the period: outputs reach their port by
 40 % of it, inputs may arrive as late as 40 % (``id_h_i`` and
 ``provision_en_i`` too). Every input may change 30 ps after the edge, every
-output holds for 10 ps; ``key_i`` (held from before the take until after the
-acknowledge, section 8), ``id_h_i`` and ``provision_en_i`` (levels) have no
-hold check.
+output holds for 10 ps. ``key_i`` is held for a period after every take:
+the key generator changes its ``key_o`` only at an edge whose preceding
+cycle has ``key_valid_o`` low or ``key_ack_i`` high (key generator
+specification, section 14), and the sequencer takes at an edge whose
+preceding cycle has ``key_valid_i`` high and ``key_ack_o`` low (section 8);
+its hold is checked against the edge one period earlier. ``id_h_i`` is a
+constant and ``provision_en_i`` a one-time bit that the integrator changes
+only while no session runs; neither has a hold check. Reset the key
+generator together with ``puf_auth``: its reset clears ``key_o`` at once.
 
 8. Key
 ======

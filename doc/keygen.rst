@@ -111,7 +111,9 @@ rng_ready_o    out    1       high in every cycle of the rng phase
 rng_data_i     in     32
 alarm_i        in     1       health alarm, a level from a flop of the health monitor
 key_valid_o    out    1       from a flop: key_o holds a released key
-key_o          out    256     from a flop; 0 while key_valid_o is low (section 14)
+key_o          out    256     from a flop; changes only at an edge at which no consumer
+                               may take it; 0 while key_valid_o is low but for the one
+                               cycle after a KEY_CLEAR or a start drops it (section 14)
 key_ack_i      in     1       consumer acknowledge: with key_valid_o, clears the key
 =============  =====  ======  ==============================================================
 
@@ -970,14 +972,15 @@ offset         name            access  fields (reset value 0 unless noted)
 CTRL is not stored: each accepted CTRL write's actions are registered and
 take effect at the edge closing the cycle after its acceptance (cycle A+1 for
 a write accepted in cycle A), so no path runs from the Wishbone inputs into
-the command FSM or the key register:
+the command FSM or the key (only into ``key_valid_o``'s flop, section 14):
 
 * while not busy, ENROLL or RECONSTRUCT starts the command: BUSY from cycle
   A+1 (the start cycle), the FSM's start at the edge closing A+1 (section
   10.1); ABORT in the same write is ignored;
 * while busy, ABORT aborts (section 10.4);
-* KEY_CLEAR, at any time, clears the key port at the edge closing A+1; a
-  command start clears it at that same edge (its start edge).
+* KEY_CLEAR, at any time, drops ``key_valid_o`` at the edge closing A and
+  clears ``key_o`` at the edge closing A+1; a command start does the same
+  (``key_o`` clears at its start edge).
 
 PHASE values (``kg_phase_e``): 0 IDLE, 1 HEADER, 2 RNG, 3 ENCODE, 4 RESP, 5
 DECODE, 6 HASH_CHECK, 7 CHECK, 8 HASH_KEY, 9 START (the start cycle only).
@@ -1010,13 +1013,22 @@ the same bit stays set.
 
 ``puf_kg_keyreg`` holds the only copy of a released key. It loads the digest
 of M_K at the completing edge of a command (``key_valid_o`` high from the next
-cycle) and clears (``key_valid_o`` low, ``key_o`` = 0) at an edge with
-``key_valid_o & key_ack_i``, at the registered KEY_CLEAR (the edge closing
-the cycle after the CTRL write's acceptance), at a command's start edge and
-at reset. A clear at the loading edge wins: the key is not released (a
-KEY_CLEAR accepted in the cycle before the completing edge). A KEY_CLEAR
-accepted in the completing cycle itself clears the key one edge later, so
-``key_valid_o`` is then high for one cycle. No register reads the key;
+cycle). A consumer takes ``key_o`` at an edge whose preceding cycle has
+``key_valid_o`` high and its acknowledge low, so ``key_o`` changes only at an
+edge whose preceding cycle has ``key_valid_o`` low or ``key_ack_i`` high:
+
+* at an edge with ``key_valid_o & key_ack_i``, ``key_valid_o`` falls and
+  ``key_o`` clears together (the consumer has the key);
+* a KEY_CLEAR or a start (a CTRL write accepted in cycle A) drops
+  ``key_valid_o`` at the edge closing A and clears ``key_o`` one edge later,
+  at the edge closing A+1 (the registered KEY_CLEAR; for a start, its start
+  edge). ``key_o`` keeps the old key in cycle A+1 with ``key_valid_o`` low;
+* reset clears both at once: reset the key generator only together with its
+  consumer (section 17).
+
+A clear wins over a load at the same edge: a KEY_CLEAR accepted in the
+completing cycle or in the cycle before it leaves the key unreleased
+(``key_valid_o`` stays low, ``key_o`` 0). No register reads the key;
 STATUS.KEY_VALID shows ``key_valid_o``.
 
 15. Reset and zeroization
@@ -1117,7 +1129,11 @@ stream.
   ports to other blocks of the project split the period: outputs reach their
   port by 40 % of it, inputs may arrive as late as 40 %. Every input may
   change 30 ps after the edge, every output holds for 10 ps. The rng stream's
-  source is timed as such a block.
+  source is timed as such a block. ``key_o`` never changes at an edge at
+  which the consumer may take it (section 14), so the consumer may time its
+  hold against the edge one period earlier.
+* Reset the key generator together with the key's consumer (``puf_auth``):
+  reset clears ``key_o`` and ``key_valid_o`` at once, at any moment.
 
 18. Unit interfaces
 ===================
@@ -1144,8 +1160,10 @@ signal named for one destination may fan out to others, as listed.
   ``csr_fsm_enroll_o, csr_fsm_reconstruct_o, csr_fsm_abort_o`` (flops, high
   for exactly the cycle after the acceptance of the CTRL write that requests
   them: the starts only when written while not busy, abort only when written
-  while busy without a start bit; section 10.1); ``csr_key_clear_o`` (a flop
-  in the same cycle: KEY_CLEAR or a start); ``csr_kdf_key_id_o[23:0]``;
+  while busy without a start bit; section 10.1); ``csr_key_revoke_o``
+  (combinational in the acceptance cycle of a CTRL write with KEY_CLEAR or a
+  start) and ``csr_key_clear_o`` (its flop, in the cycle after);
+  ``csr_kdf_key_id_o[23:0]``;
   ``csr_fsm_resp_timeout_o[31:0], csr_fsm_rng_timeout_o[31:0]``;
   ``fsm_csr_status_i`` (``kg_fsm_status_t``: busy, cmd, phase, err_code, as
   STATUS shows them), ``fsm_csr_done_i, fsm_csr_error_i``;
@@ -1228,8 +1246,8 @@ signal named for one destination may fan out to others, as listed.
   ``fsm_all_zeroize_i``.
 
 ``puf_kg_keyreg``
-  ``fsm_key_load_i, sha_key_digest_i[255:0], csr_key_clear_i, key_ack_i,
-  key_valid_o, key_o[255:0], key_csr_valid_o``.
+  ``fsm_key_load_i, sha_key_digest_i[255:0], csr_key_revoke_i,
+  csr_key_clear_i, key_ack_i, key_valid_o, key_o[255:0], key_csr_valid_o``.
 
 **Port changes** against the previous version of this specification:
 
@@ -1241,6 +1259,8 @@ unit                   change
                        ``csr_fsm_abort_o``, ``csr_key_clear_o`` are flops, one cycle
                        after the CTRL write (were combinational in its acceptance
                        cycle); ``csr_host_busy_o`` includes the start cycle
+``puf_kg_csr``,        new ``csr_key_revoke_o`` / ``csr_key_revoke_i`` (section 14)
+``puf_kg_keyreg``
 ``puf_kg_fsm``         new input ``resp_last_i``; ``fsm_csr_status_o`` covers the
                        start cycle (busy, cmd, phase START, err_code NONE)
 ``puf_sha256``         moved from ``rtl/keygen/puf_kg_sha256.sv`` to

@@ -131,7 +131,8 @@ the run (edge R, section 5.6). Reset clears it at once (section 13).
 * Acquire at edge E: OWNER, ``st_challenge_q`` (the first challenge) and
   ``st_delay_sel_q`` change at E while both launches are low; the first
   self-test launch rises at edge E+1 at the earliest, so the macro contract
-  (challenge stable one period before launch) holds.
+  holds (challenge stable one period before launch at the flops, one period
+  less the skew S at the macro: section 17).
 * Release at edge R: ``st_challenge_q`` and ``st_delay_sel_q`` clear to 0 and
   OWNER falls at R; the controller's challenge and delay select, which are
   its flops, are on the macro from R on.
@@ -244,9 +245,9 @@ of a run comes at edge E+1 after the acquire edge E.
 
 The *latency* of an evaluation is its k, the first cycle after the launch edge
 in which the synchronized done reads 1 (equivalently, the result is valid k+1
-cycles after the launch edge). A macro that raises done within the first
-period after launch gives k = 2; one that raises done just before the
-EVAL_CYCLES-th edge gives k = EVAL_CYCLES+1.
+cycles after the launch edge). A done that reaches the first synchronizer
+flop within the first period after the launch edge gives k = 2; one that
+reaches it just before the EVAL_CYCLES-th edge gives k = EVAL_CYCLES+1.
 
 5.4 Tests and their evaluations
 -------------------------------
@@ -862,13 +863,22 @@ ram (``puf_ram_1r1w``). All units take ``clk_i`` and ``rst_ni``.
 * The routing from the macro keeps r1, r2 and r3 within one clock period of
   done at each block's synchronizers (the controller's and this block's): the
   capture reads them one period after the first synchronized done.
-  ``flow/selftest/puf_selftest.sdc`` bounds the four wires inside the block
-  to a period less 500 ps.
-* Port timing (``flow/selftest/puf_selftest.sdc``): ``ctrl_*`` arrive by 40 %
-  of the period (the controller's outputs to another block reach their port
-  by then), the multiplexer has 30 % less the clock uncertainty, and the
-  macro inputs leave 30 % to the macro; the Wishbone ports, ``rst_ni`` and
-  the strap leave 30 % to the host, the flags reach their ports by 40 %.
+  ``flow/selftest/puf_selftest.sdc`` bounds the wires of r1..r3 inside the
+  block to a period less 500 ps, and done's to 25 % of the period.
+* The macro's pins: this block's ``puf_*_o`` drive the macro, so the
+  controller's macro contract (controller specification, section 4) holds
+  at them with the skew S = 40 % of the period: a challenge is stable at
+  least 1.5 ns before launch rises at 400 MHz, less the wiring's difference
+  between a challenge bit and launch, and done must fall within one period
+  of launch falling. The integrator keeps the wiring from ``puf_launch_o`` to
+  the macro and from the macro's done to both blocks' done inputs within
+  20 % of the period together.
+* Port timing (``flow/selftest/puf_selftest.sdc``): ``ctrl_*`` arrive by 20 %
+  of the period (the controller's macro inputs reach their port by then),
+  the multiplexer has 20 % less the clock uncertainty, and every macro input
+  (the controller's through the multiplexer, or this block's own flops)
+  reaches its port by 40 %; the Wishbone ports, ``rst_ni`` and the strap
+  leave 30 % to the host, the flags reach their ports by 40 %.
 * Take ``selftest_busy_o | selftest_fail_o`` as "macro not trusted" (into
   ``puf_keygen``'s ``alarm_i`` and ``puf_auth``'s ``selftest_fail_i``): the
   controller must not run while the self-test is busy, and a macro with done

@@ -108,15 +108,44 @@ evt_stage2_o         out    1             from a flop; 1: the evaluation belongs
 4. Macro contract and evaluation timing
 =======================================
 
-The block assumes of the analog macro:
+The block assumes of the analog macro, at the macro's pins:
 
 1. Challenge and delay select change only while launch is low, and are stable
-   for at least one clock period before launch rises.
+   for at least one clock period less the skew S before launch rises. S is
+   the latest a macro input may reach its port after a clock edge (20 % of
+   the period at this block's ports, 40 % at the self-test's, whose
+   multiplexer drives the macro in a system: self-test specification, section
+   4.1), plus what the wiring to the macro adds between a challenge bit and
+   launch. At 400 MHz that is at least 1.5 ns through the self-test (2.0 ns
+   from this block alone), less the wiring's difference.
 2. Launch rising starts the race. r1, r2, r3 settle no later than done rises
-   and stay stable while launch is high. A healthy macro raises done in time to
-   be sampled at the EVAL_CYCLES-th clock edge after launch.
-3. Launch falling resets the arbiters: done falls within one clock period;
-   r1..r3 may then change.
+   and stay stable while launch is high. A healthy macro raises done no later
+   than EVAL_CYCLES-1 clock periods after launch rises at its pin.
+3. Launch falling resets the arbiters: done falls within one clock period of
+   launch falling at its pin; r1..r3 may then change.
+
+At the flops the schedule below gives exactly one period for clause 1: the
+next challenge is registered at edge L+k+2 and launch rises from its own
+flop at L+k+3; the evaluation budget (EVAL_CYCLES+4) leaves no earlier edge.
+Clauses 2 and 3 leave one period to the way out and back, which the
+constraints (``flow/sojourn_puf.sdc``, ``flow/selftest/puf_selftest.sdc``)
+and the integrator share:
+
+==================================================  ==================================
+leg                                                 bound (share of the period)
+==================================================  ==================================
+launch from its flop to the macro-input port        20 % here, 40 % at the self-test
+wiring: launch port to the macro, and the macro's   20 %, both together (integrator)
+done to every done port
+done from its port to the first synchronizer flop   25 %
+that flop's setup and the clock uncertainty         5 %
+==================================================  ==================================
+
+With 90 % of a period at most, a done that falls within one period of launch
+falling at the macro is low at the first synchronizer flop's sample at edge
+L+k+3, the next launch, whose stuck-done check reads it; a done that rises
+within EVAL_CYCLES-1 periods of launch rising is sampled high by edge
+L+EVAL_CYCLES.
 
 Schedule, launch rising at edge L; ``done_s`` is done after two synchronizer
 flops; k is the first cycle in which ``done_s`` reads 1::
@@ -664,15 +693,23 @@ left: the program takes exactly 1,040 cycles at the slowest legal timing.
 * The routing from the macro keeps r1, r2 and r3 within one clock period of
   done at the block's synchronizers: the capture reads them one period after
   the first synchronized done (section 4). ``flow/sojourn_puf.sdc`` bounds
-  the four wires inside the block to a period less 500 ps.
+  the wires of r1..r3 inside the block to a period less 500 ps, and done's
+  to 25 % of the period.
+* The macro's pins (section 4): the integrator keeps the wiring from the
+  launch port to the macro and from the macro's done to every done port
+  within 20 % of the period together, and keeps the difference between the
+  wiring of a challenge bit or the delay select and that of launch small
+  against the skew S of clause 1.
 * Port timing (``flow/sojourn_puf.sdc``): the Wishbone ports and ``rst_ni``
-  leave 30 % of the period to the host bus in each direction. The ports to
-  another block or the macro (the macro inputs, the response stream and
-  ``resp_ready_i``, the event port) split the period: outputs reach the port
-  by 40 % of it, inputs may arrive as late as 40 %. Every input may change
-  30 ps after the edge (a flop's clock-to-output at the fast corner), every
-  output holds for 10 ps.
-* The contract of section 4 is the block's assumption on the analog side.
+  leave 30 % of the period to the host bus in each direction. The macro
+  inputs reach their ports by 20 % of the period (the self-test's
+  multiplexer takes the next 20 %). The other ports to another block (the
+  response stream and ``resp_ready_i``, the event port) split the period:
+  outputs reach the port by 40 % of it, inputs may arrive as late as 40 %.
+  Every input may change 30 ps after the edge (a flop's clock-to-output at
+  the fast corner), every output holds for 10 ps.
+* The contract of section 4 is the block's assumption on the analog side, at
+  the macro's pins.
 
 16. Unit interfaces
 ===================

@@ -53,6 +53,6 @@ constrain_outputs $block_out_max $out_min [list lnk_tx_valid_o lnk_tx_data_o* ln
 set_multicycle_path -hold 1 -from [get_ports key_i*]
 
 # id_h_i is a constant; provision_en_i is a one-time bit that the integrator
-# changes only while no session runs (section 7), so neither changes at an
+# changes only while no session runs (section 7.6), so neither changes at an
 # edge at which it is read: no hold check. Their setup stays timed.
 set_false_path -hold -from [get_ports {id_h_i* provision_en_i}]
