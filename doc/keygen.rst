@@ -939,9 +939,11 @@ an enrollment completes.
 (Section 11.1): a request is accepted in a cycle with ``cyc & stb & !stall``;
 every accepted request gets exactly one ACK or ERR, registered, in the cycle
 after acceptance, in order, at full rate. ``wb_stall_o`` is high only in the
-first cycle of a HELPER read while idle (the synchronous RAM presents the word
-in the next cycle). ``wb_dat_o`` is a flop: the read data of an ACKed read, 0
-otherwise. Writes must be full words (``sel = 4'hF``); reads ignore ``sel``.
+first cycle of a read of HELPER[i], i < HELPER_WORDS, while idle (the
+synchronous RAM presents the word in the next cycle). ``wb_dat_o`` is a flop:
+the read data of an ACKed read, 0 otherwise. Writes must be full words
+(``sel = 4'hF``); reads ignore ``sel``. Bits not listed as fields read 0 and
+ignore writes.
 
 12.2 Registers
 --------------
@@ -1120,7 +1122,10 @@ stream.
   last PUSH ending on the last of them (``resp_last_o`` on it), and lets no
   other word into the stream while the command runs. A misaligned stream ends
   the command with FRAMING (or, when the last word happens to carry last, it
-  is taken as w and reconstruction fails with DECODE or CHECK).
+  is taken as w and reconstruction fails with DECODE or CHECK). A command that
+  ends before its last response word leaves the controller's words in the
+  stream for the next command: reset the controller, with the blocks that
+  share its reset, before that command.
 * A CTRL write that starts a command and the command's first phase are one
   cycle apart (the start cycle, section 10.1); a host that polls STATUS sees
   BUSY from the first read after the write.

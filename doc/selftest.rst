@@ -126,7 +126,8 @@ OWNER changes only at an edge E whose preceding cycle (E-1) has
 ``ctrl_launch_i`` = 0, ``st_launch_q`` = 0 and ``done_s`` = 0 (the
 *hand-over condition*). It rises in the ACQUIRE state (section 5.2) at the
 first edge whose preceding cycle meets the condition, and falls at the end of
-the run (edge R, section 5.6). Reset clears it at once (section 13).
+the run (edge R, section 5.6). Reset clears it at once (section 13). An error
+caused in the cycle before the acquire edge keeps OWNER at 0.
 
 * Acquire at edge E: OWNER, ``st_challenge_q`` (the first challenge) and
   ``st_delay_sel_q`` change at E while both launches are low; the first
@@ -289,7 +290,9 @@ The state enters RELEASE at edge V+3 after the last evaluation (V its result
 cycle), or at the latch edge of an error. R is the first edge after entering
 RELEASE whose preceding cycle has OWNER = 0 or meets the hand-over condition;
 after a healthy last evaluation (done low again one period after launch fell),
-R = V+4. At edge R:
+R = V+4. An error that latches at the edge that would be R moves R one edge
+later (further if ``ctrl_launch_i`` is high in the cycle after the latch edge:
+R waits for the hand-over condition); the run ends with that error. At edge R:
 
 * OWNER falls (when high), ``st_challenge_q`` and ``st_delay_sel_q`` clear,
   the state goes to IDLE;
@@ -511,9 +514,11 @@ code  name           cause                                            latch edge
 * At the latch edge: ERR_CODE and ERR_TEST latch (until the next run),
   IRQ_STATUS.ERROR sets, the state goes to RELEASE. In the cycle that causes
   a CONFLICT, an ABORT or the stuck-done count, ``puf_eval_ctrl`` is zeroized
-  (an evaluation in flight drops its launch at the next edge).
+  (an evaluation in flight drops its launch at the next edge; one requested in
+  that cycle is not launched).
 * ERR_TEST is the test of the evaluation launched or about to be launched in
-  the cycle that causes the error, in RUN; 7 in ACQUIRE, DRAIN and RELEASE.
+  the cycle that causes the error, in RUN (in a result-valid cycle, the test
+  of that result); 7 in ACQUIRE, DRAIN and RELEASE.
 * The stuck-done count runs in ACQUIRE, RUN, DRAIN and RELEASE; any cycle with
   a launch high or ``done_s`` low restarts it. After a healthy evaluation it
   reaches at most 2 (done falls within one period after launch), so 4 is
@@ -629,12 +634,13 @@ stops whichever test runs first.
 accepted in a cycle with ``cyc & stb & !stall``; every accepted request gets
 exactly one ACK or ERR, registered, in the cycle after acceptance, in order;
 back-to-back requests at full rate. ``wb_stall_o`` is high only in the first
-cycle of a RESULT read while idle: the synchronous RAM needs that cycle to
-present the word, and the request is accepted in the next cycle (the stall
-cycle is repeated if the address changed under it). ``wb_dat_o`` is a flop:
-the read data of an ACKed read, 0 otherwise. A read accepted at edge A returns
-the values of the cycle ending at A; a write takes effect at its acceptance
-edge. Every write must be a full word (``sel = 4'hF``); reads ignore ``sel``.
+cycle of a read of RESULT[i], i < N_STAGES, while idle: the synchronous RAM
+needs that cycle to present the word, and the request is accepted in the next
+cycle (the stall cycle is repeated if the address changed under it).
+``wb_dat_o`` is a flop: the read data of an ACKed read, 0 otherwise. A read
+accepted at edge A returns the values of the cycle ending at A; a write takes
+effect at its acceptance edge. Every write must be a full word
+(``sel = 4'hF``); reads ignore ``sel``.
 Bits not listed as fields read 0 and ignore writes. ``wb_adr_i`` is a byte
 address; bits [1:0] are ignored.
 

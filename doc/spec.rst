@@ -553,12 +553,12 @@ struct                     fields
 32-bit Wishbone B4 pipelined slave. A request is accepted in a cycle with
 ``cyc & stb & !stall``. Every accepted request gets exactly one ACK or ERR,
 registered, in the cycle after acceptance, in order; back-to-back requests at
-full rate. ``wb_stall_o`` is high only in the first cycle of a program-memory
-read while idle (the synchronous RAM needs that cycle to present the word); all
-other requests are accepted at once. ``wb_dat_o`` is a flop: the read data of
-an ACKed read, 0 otherwise. A read accepted in cycle A returns the register
-values of cycle A: an update at the edge closing cycle A is seen only by a
-later read.
+full rate. ``wb_stall_o`` is high only in the first cycle of a read of
+PROG[i], i < PROG_DEPTH, while idle (the synchronous RAM needs that cycle to
+present the word); all other requests are accepted at once. ``wb_dat_o`` is a
+flop: the read data of an ACKed read, 0 otherwise. A read accepted in cycle A
+returns the register values of cycle A: an update at the edge closing cycle A
+is seen only by a later read.
 
 Every write must be a full word (``sel = 4'hF``); any other ``sel`` on a write
 is answered with ERR and has no effect. Reads ignore ``sel``.

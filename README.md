@@ -586,9 +586,9 @@ Key generator:
   controller's stream register and are taken by the next command, which
   then ends with FRAMING, as does every later one until a group happens to
   end where a command's count does; if the words left are a whole group, an
-  ENROLL completes over a shifted w. The specification makes the stream's
-  alignment the host's task (section 17) but names no way to recover short of
-  a controller reset. Found by a review; no test.
+  ENROLL completes over a shifted w. The recovery is a reset of the
+  controller, with the blocks that share its reset, before the next command
+  (key generator specification section 17). Found by a review; no test.
 - A KEY_CLEAR accepted in a command's completing cycle leaves `key_valid_o`
   high for one cycle. A misaligned stream whose last word happens to carry
   `resp_last_i` passes FRAMING and fails later with DECODE or CHECK.
@@ -627,9 +627,9 @@ Self-test:
   integrators use busy or fail.
 - Arbiter offsets below about 8 units pass BIAS, and a late done inside the
   window passes unless the host lowers LAT_MAX.
-- ERR_TEST is ambiguous for an error raised in a result-valid cycle, and an
-  ABORT latching at the edge where ownership would rise is not specified;
-  the benches keep aborts and conflicts out of both cycles.
+- The benches keep aborts and conflicts out of result-valid cycles and
+  aborts out of the cycle before the acquire edge (doc/selftest.rst sections
+  8 and 4.3 give both cases); no test covers them.
 - The sequencer's unit interface differs from section 16 in three details
   without effect at the block's ports (no EVAL_CYCLES parameter, the
   multiplexer has no clock or reset, the `second` tag set on TIMING's delay
