@@ -36,11 +36,11 @@ SV_ALL := $(shell find rtl tests -name '*.sv' -o -name '*.svh' | sort)
 DOCS := $(wildcard doc/*.rst)
 export TMPDIR := /tmp
 
-.PHONY: all lint lint-verilator lint-slang lint-format lint-doc test elab model-test coverage formal mutants pnr pnr-report pnr-health pnr-keygen pnr-report-health pnr-report-keygen pnr-selftest pnr-report-selftest pnr-link pnr-report-link pnr-auth pnr-report-auth gate clean
+.PHONY: all lint lint-verilator lint-slang lint-format lint-doc lint-sdc test elab model-test coverage formal mutants pnr pnr-report pnr-health pnr-keygen pnr-report-health pnr-report-keygen pnr-selftest pnr-report-selftest pnr-link pnr-report-link pnr-auth pnr-report-auth gate clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang lint-format lint-doc
+lint: lint-verilator lint-slang lint-format lint-doc lint-sdc
 
 # Verilator -Wall over the synthesizable RTL; waivers stand in the source
 # beside the line they cover, each with its reason.
@@ -118,6 +118,11 @@ lint-doc:
 	for doc in $(DOCS); do \
 	  python3 -m docutils --halt=warning $$doc build/doc/$$(basename $$doc .rst).html || exit 1; \
 	done
+
+# The macro port budget of doc/spec.rst section 4 on the controller's and the
+# self-test's SDC files (launch out, the wiring, done back within one period).
+lint-sdc:
+	tclsh flow/check_sdc_budget.tcl
 
 # Controller: C model self-test and measurements, galois check of the test
 # polynomials, NumPy cross-check of the C model; health monitor and key

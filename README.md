@@ -84,7 +84,10 @@ then runs, each timed:
   both ends of N_STAGES and EVAL_CYCLES; the link at MAX_PAYLOAD 64, 1 and
   255; the authentication sequencer in both roles); slang over the same;
   Verible's format check over every SystemVerilog file; every specification
-  built as reStructuredText without a warning.
+  built as reStructuredText without a warning; the macro port budget of the
+  controller's specification section 4 (macro inputs within the skew S;
+  launch out, the wiring and done back within one period) on the controller's
+  and the self-test's SDC files, in tclsh.
 - `make elab`: Yosys (read_slang) elaborates the same top levels and
   parameter sets and fails on a latch, a combinational loop, an undriven or a
   multiply driven net.
