@@ -45,7 +45,8 @@ module puf_auth_host_if
   // Configuration that a running session uses.
   logic                           host_csr_idle_only;
   logic                           host_csr_nonzero;
-  // Only the action bits of a CTRL write are checked here.
+  // Only the action bits of a CTRL write are checked here; of LOCK_CFG only
+  // FAIL_LIMIT and LOCK_BASE have an illegal value (0).
   /* verilator lint_off UNUSEDSIGNAL */
   auth_ctrl_reg_t                 host_ctrl;
   auth_lock_cfg_t                 host_lock_cfg;

@@ -3,7 +3,8 @@
 // boundaries (authentication specification sections 4, 5, 7, 9 and 11).
 package puf_auth_pkg;
 
-  // Every unit is linted on its own and uses only part of the package.
+  // AU_BLOCK_W (the SHA-256 block) and AU_RNG_WORDS (the rng words of a
+  // nonce) name sizes that no unit reads.
   /* verilator lint_off UNUSEDPARAM */
 
   localparam int unsigned AU_WORD_W = 32;

@@ -8,7 +8,7 @@ module puf_resp_fifo_chk
     parameter int unsigned RESP_FIFO_DEPTH = 8
 ) (
     input logic                                         clk_i,
-    // The reset is both the model flops' asynchronous reset and the
+    // The reset is both the unit's asynchronous flop reset and the
     // properties' disable condition, sampled at the clock.
     /* verilator lint_off SYNCASYNCNET */
     input logic                                         rst_ni,

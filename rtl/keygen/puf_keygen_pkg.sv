@@ -3,7 +3,7 @@
 // (key generator specification sections 2, 4, 11, 12 and 18).
 package puf_keygen_pkg;
 
-  // Every unit is linted on its own and uses only part of the package.
+  // KG_N and KG_K, the code's n and k, are not read by any unit.
   /* verilator lint_off UNUSEDPARAM */
 
   // Fixed widths and code parameters.

@@ -5,8 +5,8 @@ module puf_top_cov
   import puf_pkg::*;
 (
     input logic         clk_i,
-    // The reset is the properties' disable condition and the event of the
-    // reset cover points.
+    // The reset is the cover flops' asynchronous reset, the covergroups'
+    // sampling condition and the event of the reset cover points.
     /* verilator lint_off SYNCASYNCNET */
     input logic         rst_ni,
     /* verilator lint_on SYNCASYNCNET */

@@ -12,7 +12,7 @@ module puf_kg_csr_chk
     /* verilator lint_off SYNCASYNCNET */
     input logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the write strobe and the select are checked here.
+    // The read strobe is not checked here.
     /* verilator lint_off UNUSEDSIGNAL */
     input kg_csr_req_t                     host_csr_req_i,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -22,6 +22,8 @@ module puf_selftest_count_chk
 
   localparam logic [ST_COUNT_W-1:0] K_MAX = 13'd4096;
 
+  // The assertions' disable condition reads the asynchronous reset, which the
+  // unit also uses as a flop reset; this is intended and simulation only.
   /* verilator lint_off SYNCASYNCNET */
 
   a_counts_bounded :

@@ -20,6 +20,8 @@ module puf_selftest_csr_chk
     input logic                      seq_csr_error_i
 );
 
+  // The assertions' disable condition reads the asynchronous reset, which the
+  // unit also uses as a flop reset; this is intended and simulation only.
   /* verilator lint_off SYNCASYNCNET */
 
   a_irq_level :

@@ -12,7 +12,7 @@ module puf_selftest_host_if_chk
     input logic                 wb_cyc_i,
     input logic                 wb_stb_i,
     input logic                 wb_we_i,
-    // Byte address: bits [1:0] are ignored.
+    // Of the write data only the bits of START and LOG2_K are checked.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [ST_ADDR_W-1:0] wb_adr_i,
     input logic [ST_WORD_W-1:0] wb_dat_i,

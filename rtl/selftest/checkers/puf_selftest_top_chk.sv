@@ -29,6 +29,8 @@ module puf_selftest_top_chk
     input logic                 selftest_fail_o
 );
 
+  // The assertions' disable condition reads the asynchronous reset, which the
+  // block also uses as a flop reset; this is intended and simulation only.
   /* verilator lint_off SYNCASYNCNET */
 
   a_mux_owner :
