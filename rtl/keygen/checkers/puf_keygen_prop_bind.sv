@@ -5,6 +5,7 @@ bind puf_kg_keyreg puf_kg_keyreg_prop u_keyreg_prop (
     .rst_ni          (rst_ni),
     .fsm_key_load_i  (fsm_key_load_i),
     .sha_key_digest_i(sha_key_digest_i),
+    .csr_key_revoke_i(csr_key_revoke_i),
     .csr_key_clear_i (csr_key_clear_i),
     .key_ack_i       (key_ack_i),
     .key_valid_o     (key_valid_o),

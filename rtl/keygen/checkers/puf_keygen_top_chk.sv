@@ -1,8 +1,8 @@
-// Bound checker of the puf_keygen top: the key port is 0 while not valid and
-// valid only after a completed command, no key after an error, every
-// datapath secret zero after a zeroize, and the latency from the last
-// response word to the key within the budget of key generator specification
-// section 16, for both commands. Simulation and formal only.
+// Bound checker of the puf_keygen top: the key port is valid only after a
+// completed command, 0 while not valid but for the cycle after a KEY_CLEAR or
+// start drops it, and never changes at a consumer's take edge; no key after an
+// error, every datapath secret zero after a zeroize, and the last response word
+// to key latency of section 16 for both commands. Simulation and formal only.
 module puf_keygen_top_chk
   import puf_keygen_pkg::*;
 #(
@@ -18,6 +18,7 @@ module puf_keygen_top_chk
     input logic                            resp_ready_o,
     input logic                            key_valid_o,
     input logic           [  KG_KEY_W-1:0] key_o,
+    input logic                            key_ack_i,
     input logic                            fsm_csr_done,
     input logic                            fsm_csr_error,
     input logic                            fsm_all_zeroize,
@@ -41,6 +42,9 @@ module puf_keygen_top_chk
   end
 
   logic [11:0] chk_since_resp_q;
+  logic        chk_valid_q;  // key_valid_o in the last cycle
+  logic        chk_ack_q;  // key_ack_i in the last cycle
+  logic        chk_key_kept;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -52,8 +56,29 @@ module puf_keygen_top_chk
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_valid_q <= 1'b0;
+      chk_ack_q   <= 1'b0;
+    end else begin
+      chk_valid_q <= key_valid_o;
+      chk_ack_q   <= key_ack_i;
+    end
+  end
+
+  // A KEY_CLEAR or a start drops key_valid_o one edge before it clears key_o
+  // (section 14), so in the cycle after a fall without an acknowledge key_o
+  // may still show the old key; a_key_stable_for_consumer holds it there.
+  assign chk_key_kept = !key_valid_o && chk_valid_q && !chk_ack_q;
+
   a_key_zero :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !key_valid_o |-> key_o == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !key_valid_o && !chk_key_kept |-> key_o == '0);
+  // The consumer takes key_o at an edge whose preceding cycle has key_valid_o
+  // high and key_ack_i low; key_o must not change at such an edge.
+  a_key_stable_for_consumer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o && !key_ack_i |=> $stable(
+      key_o
+  ));
   a_key_after_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
       key_valid_o

@@ -1,8 +1,8 @@
 // Bound checker of puf_kg_csr: CTRL requests registered one cycle after their
-// write and only in their state, BUSY over a start request, the key clear with
-// every start, interrupt causes and flop, CORRECTIONS cleared at a start edge
-// and loaded at the decode's end (key generator specification sections 10.1,
-// 12, 13). Simulation and formal only.
+// write and only in their state, the key revoke in the acceptance cycle and its
+// clear in the next, BUSY over a start request, interrupt causes and flop,
+// CORRECTIONS cleared at a start edge and loaded at the decode's end (key
+// generator specification sections 10.1, 12 to 14). Simulation and formal only.
 module puf_kg_csr_chk
   import puf_keygen_pkg::*;
 (
@@ -20,6 +20,7 @@ module puf_kg_csr_chk
     input logic                            csr_fsm_enroll_o,
     input logic                            csr_fsm_reconstruct_o,
     input logic                            csr_fsm_abort_o,
+    input logic                            csr_key_revoke_o,
     input logic                            csr_key_clear_o,
     // Only the busy flag is checked here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -53,6 +54,7 @@ module puf_kg_csr_chk
         csr_fsm_enroll_o,
         csr_fsm_reconstruct_o,
         csr_fsm_abort_o,
+        csr_key_revoke_o,
         csr_key_clear_o,
         irq_o,
         csr_irq_status_q,
@@ -84,6 +86,15 @@ module puf_kg_csr_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) csr_key_clear_o == $past(
       chk_wr_ctrl && (chk_ctrl.key_clear || (!csr_host_busy_o &&
                              (chk_ctrl.enroll != chk_ctrl.reconstruct)))
+  ));
+  // The revoke reaches the key port's valid flop in the acceptance cycle
+  // itself (section 14); the clear above is its flop.
+  a_key_revoke_at_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_key_revoke_o == (chk_wr_ctrl && (
+      chk_ctrl.key_clear || (!csr_host_busy_o && (chk_ctrl.enroll != chk_ctrl.reconstruct)))));
+  a_key_clear_after_revoke :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) csr_key_clear_o == $past(
+      csr_key_revoke_o
   ));
   a_busy_over_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,15 +6,17 @@ module puf_kg_keyreg_cov (
     input logic clk_i,
     input logic rst_ni,
     input logic fsm_key_load_i,
-    input logic csr_key_clear_i,
+    input logic csr_key_revoke_i,
     input logic key_ack_i,
     input logic key_valid_o
 );
 
   c_key_acknowledged :
   cover property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o && key_ack_i);
+  // KEY_CLEAR and a start drop key_valid_o in their CTRL write's acceptance
+  // cycle (the revoke); their registered clear never meets a valid key.
   c_key_cleared_while_valid :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o && csr_key_clear_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) key_valid_o && csr_key_revoke_i);
   a_no_key_load_while_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(key_valid_o && fsm_key_load_i));
 
