@@ -268,20 +268,33 @@ module tb_kg_ctrl
   end
 
   // ---- key port monitor ------------------------------------------------------
+  // key_o is 0 while key_valid_o is low but in the cycle after a start dropped
+  // an unacknowledged key, where it still holds that key, and it never changes
+  // at an edge at which the consumer may take it (key generator specification
+  // section 14).
   int unsigned releases = 0;
   bit [255:0] released_key = '0;
   bit key_valid_q = 1'b0;
+  bit [255:0] key_q = '0;
+  bit ack_q = 1'b0;
 
   always @(negedge clk) begin
     if (rst_ni === 1'b1) begin
       if ($isunknown(key_valid)) fail("key_valid_o unknown");
-      if (key_valid !== 1'b1 && key !== '0) fail("key_o not 0 while key_valid_o is low");
+      if (key_valid_q && !ack_q && key !== key_q) begin
+        fail("key_o changed at an edge at which the consumer may take it");
+      end
+      if (key_valid !== 1'b1 && key !== '0 && !(key_valid_q && !ack_q)) begin
+        fail("key_o not 0 while key_valid_o is low");
+      end
       if (key_valid === 1'b1 && !key_valid_q) begin
         releases++;
         released_key = key;
       end
     end
+    ack_q = key_ack === 1'b1 && key_valid === 1'b1;
     key_valid_q = key_valid === 1'b1;
+    key_q = key;
   end
 
   // The consumer takes each key a few cycles after its release.

@@ -134,16 +134,36 @@ module tb_kg_directed
   end
 
   // ---- key port: acknowledged a few cycles after each release ------------
+  // Section 14: key_o never changes at an edge at which a consumer may take
+  // it, and is 0 while key_valid_o is low but in the cycle after a KEY_CLEAR
+  // or start write accepted while a key was valid and not acknowledged, where
+  // it still holds that key.
   bit [255:0] released_key = '0;
   int unsigned releases = 0;
   bit ack_enable = 1'b1;
   bit key_valid_q = 1'b0;
+  bit [255:0] key_q = '0;
   bit ack_sampled = 1'b0;  // the acknowledge driven now meets a valid key
+  bit revoke_accept_q = 1'b0;  // a KEY_CLEAR or start write accepted in the last cycle
+
+  always @(posedge clk) begin
+    revoke_accept_q <= wb_cyc && wb_stb && !wb_stall && wb_we && wb_adr == AdrCtrl &&
+        (wb_dat_m2s[3] || wb_dat_m2s[1:0] != 2'b00);
+  end
 
   always @(negedge clk) begin
+    bit revoked;
+    // The write's ACK (not ERR) in the cycle after its acceptance.
+    revoked = revoke_accept_q && wb_ack;
     if (rst_ni) begin
       if ($isunknown({key_valid, irq, resp_ready, rng_ready})) fail("control output unknown");
-      if (!key_valid && key !== '0) fail("key_o not 0 while key_valid_o is low");
+      if (key_valid_q && !ack_sampled && key !== key_q) begin
+        fail("key_o changed at an edge at which a consumer may take it");
+      end
+      if (revoked && key_valid) fail("key_valid_o high after KEY_CLEAR or a start");
+      if (!key_valid && key !== '0 && !(revoked && key_valid_q && !ack_sampled)) begin
+        fail("key_o not 0 while key_valid_o is low");
+      end
       if (key_valid && !key_valid_q) begin
         releases++;
         released_key = key;
@@ -151,6 +171,7 @@ module tb_kg_directed
       if (key_valid && ack_sampled) fail("key still valid after an acknowledge");
     end
     key_valid_q = key_valid;
+    key_q = key;
     key_ack = ack_enable && key_valid && !key_ack;
     ack_sampled = key_ack && key_valid;
   end

@@ -166,12 +166,18 @@ module tb_keygen
   int unsigned keys_checked = 0;
   int unsigned wb_errs_checked = 0;
 
-  // ---- key port monitor ------------------------------------------------
-  // key_o is 0 while key_valid_o is low; a released key holds until an
-  // acknowledge edge, a KEY_CLEAR or start, or reset. Every release is
-  // recorded for the test to compare with the expected key.
+  // ---- key port monitor and consumer --------------------------------------
+  // Section 14: a consumer takes key_o at an edge whose preceding cycle has
+  // key_valid_o high and its acknowledge low, so key_o changes only at an edge
+  // whose preceding cycle has key_valid_o low or key_ack_i high. A CTRL write
+  // with KEY_CLEAR or a start accepted in cycle A (ACKed, not ERR) drops
+  // key_valid_o at the edge closing A and clears key_o at the edge closing
+  // A+1: key_o is 0 while key_valid_o is low but in that cycle A+1, where it
+  // still holds the key of cycle A. Every release is recorded for the test to
+  // compare with the expected key.
   int unsigned ack_delay_max = 20;
   bit ack_enable = 1'b1;
+  longint ack_at_cycle = -1;  // an acknowledge forced in this one cycle
   int unsigned releases = 0;
   bit [255:0] released_key;
   longint release_cycle = -1;
@@ -181,23 +187,73 @@ module tb_keygen
   bit ack_q = 1'b0;
   int unsigned ack_wait = 0;
   bit irq_q = 1'b0;
-  bit clear_expected = 1'b0;  // a KEY_CLEAR, start or reset may drop the key
+  bit revoke_accept_q = 1'b0;  // a KEY_CLEAR or start write accepted in the last cycle
+  // The consumer: a take at every edge closing a cycle with key_valid_o high
+  // and key_ack low, as puf_auth takes the key. consumer_mode 0: each take
+  // gives the key released last; 1: each release starts the next key of
+  // consumer_keys (queued by the test from the model), and every take gives
+  // it; 2: no take at all (the test expects no key to be offered).
+  int consumer_mode = 0;
+  bit [255:0] consumer_keys[$];
+  bit [255:0] consumer_key = '0;
+  int unsigned takes = 0;
+  longint take_cycle = -1;
+  // The port in every cycle while trace_on, for cycle-by-cycle checks.
+  bit trace_on = 1'b0;
+  bit trace_valid[longint];
+  bit [255:0] trace_key[longint];
+
+  // The bus at the edge closing each cycle: a CTRL write accepted there that
+  // revokes the key if it is not answered ERR (section 12.3).
+  always @(posedge clk) begin
+    revoke_accept_q <= wb_cyc === 1'b1 && wb_stb === 1'b1 && wb_stall === 1'b0 &&
+        wb_we === 1'b1 && wb_adr == AdrCtrl && (wb_dat_m2s[3] || wb_dat_m2s[1:0] != 2'b00);
+  end
 
   always @(negedge clk) begin
+    bit revoked;
+    // The response to the write accepted in the last cycle is on the bus now.
+    revoked = revoke_accept_q && wb_ack === 1'b1;
     if (rst_ni === 1'b1) begin
       if ($isunknown({key_valid, irq, resp_ready, rng_ready}))
         fail("key_valid, irq or ready unknown");
-      if (key_valid !== 1'b1 && key !== '0) fail("key_o not 0 while key_valid_o is low");
+      if (key_valid_q && !ack_q && key !== key_q) begin
+        fail("key_o changed at an edge at which the consumer takes it");
+      end
+      if (revoked && key_valid === 1'b1) fail("key_valid_o high after KEY_CLEAR or a start");
+      if (key_valid !== 1'b1 && key !== '0 && !(revoked && key_valid_q && !ack_q)) begin
+        fail("key_o not 0 while key_valid_o is low");
+      end
       if (key_valid === 1'b1 && !key_valid_q) begin
         releases++;
         released_key  = key;
         release_cycle = cycle_q;
+        if (consumer_mode == 1 && consumer_keys.size() == 0) begin
+          fail("a key released where the test expects none");
+        end else if (consumer_mode == 1) begin
+          consumer_key = consumer_keys.pop_front();
+        end
       end
       if (key_valid === 1'b1 && key_valid_q && key !== key_q) fail("key_o changed while valid");
-      if (key_valid !== 1'b1 && key_valid_q && !ack_q && !clear_expected) begin
+      if (key_valid !== 1'b1 && key_valid_q && !ack_q && !revoked) begin
         fail("key_valid_o fell without an acknowledge, KEY_CLEAR or start");
       end
       if (key_valid === 1'b1 && key_valid_q && ack_q) fail("key still valid after an acknowledge");
+      if (key_valid === 1'b1 && key_ack !== 1'b1) begin
+        takes++;
+        take_cycle = cycle_q;
+        if (key === '0) fail("the consumer takes a zero key");
+        if (consumer_mode == 2) fail("the consumer takes a key where none is offered");
+        else if (consumer_mode == 1 && key !== consumer_key) begin
+          fail($sformatf("the consumer takes key %h, the model's is %h", key, consumer_key));
+        end else if (consumer_mode == 0 && key !== released_key) begin
+          fail("the consumer takes another key than the one released");
+        end
+      end
+      if (trace_on) begin
+        trace_valid[cycle_q] = key_valid === 1'b1;
+        trace_key[cycle_q]   = key;
+      end
       if (irq === 1'b1 && !irq_q) irq_rise_cycle = cycle_q;
       irq_q = irq === 1'b1;
     end
@@ -209,7 +265,9 @@ module tb_keygen
 
   always @(posedge clk) begin
     #0.1;
-    if (ack_enable && key_valid === 1'b1) begin
+    if (cycle_q == ack_at_cycle) begin
+      key_ack = 1'b1;
+    end else if (ack_enable && key_valid === 1'b1) begin
       if (ack_wait == 0) begin
         key_ack  = 1'b1;
         ack_wait = tb_kg_below(seed_state, ack_delay_max + 1);
@@ -222,6 +280,24 @@ module tb_keygen
       key_ack = key_valid !== 1'b1 && tb_kg_chance(seed_state, 100);
     end
   end
+
+  // The port in cycle n as the trace recorded it, against the expectation.
+  task automatic expect_port(input longint n, input bit valid, input bit [255:0] value,
+                             input string what);
+    if (!trace_valid.exists(n)) begin
+      fail($sformatf("%s: cycle %0d not traced", what, n));
+    end else if (trace_valid[n] != valid || trace_key[n] !== value) begin
+      fail($sformatf(
+           "%s: cycle %0d key_valid_o %0d key_o %h, expected %0d and %h",
+           what,
+           n,
+           trace_valid[n],
+           trace_key[n],
+           valid,
+           value
+           ));
+    end
+  endtask
 
   // An alarm armed by alarm_offset rises alarm_offset cycles after the
   // acceptance cycle of the next CTRL start seen on the bus.
@@ -327,13 +403,11 @@ module tb_keygen
 
   task automatic do_reset(input int unsigned cycles);
     rst_ni = 1'b0;
-    clear_expected = 1'b1;
-    alarm = 1'b0;
+    alarm  = 1'b0;
     wait_cycles(cycles);
     @(negedge clk);
     rst_ni = 1'b1;
     wait_cycles(2);
-    clear_expected = 1'b0;
     kg_dpi_set_key_id(model, 0);
     kg_dpi_key_clear(model);
   endtask
@@ -545,10 +619,9 @@ module tb_keygen
     u_resp.clear_stats();
     releases_before = releases;
     if (c.alarm_at_start) alarm = 1'b1;
-    clear_expected = 1'b1;
     // The last response word held back for last_gap cycles after the one
     // before it, so that it transfers in a known cycle.
-    last_gap_req   = c.last_gap;
+    last_gap_req = c.last_gap;
     if (reset_run && c.anchor == 0) begin
       // Reset counted from the start's acceptance: the start is issued in
       // the background, since a reset in the start cycle swallows its ACK.
@@ -598,12 +671,10 @@ module tb_keygen
     // word transferring in that cycle is dropped.
     if (c.alarm_at_start) event_cycle = start_cycle + 2;
     #0.2;
-    // A held key clears at the start edge, the end of the start cycle; the
-    // key monitor sees it fall in the cycle after.
-    if (!reset_run) begin
-      if (cycle_q < start_cycle + 3) wait_until(start_cycle + 3);
-      clear_expected = 1'b0;
-    end
+    // A held key's valid falls at the edge closing the start's acceptance,
+    // its key_o at the start edge (the key monitor checks both); the events
+    // below are placed from the cycle after the start edge on.
+    if (!reset_run && cycle_q < start_cycle + 3) wait_until(start_cycle + 3);
     // Alarm, abort or reset at its cycle.
     if ((c.event_code == ErrHealth || c.also_alarm) && c.anchor == 0) begin
       if (alarm_target != start_cycle + c.event_offset)
@@ -763,7 +834,6 @@ module tb_keygen
   task automatic reset_in_command(input string what);
     $display("%s: reset in cycle %0d", what, cycle_q);
     rst_ni = 1'b0;
-    clear_expected = 1'b1;
     alarm = 1'b0;
     alarm_target = -1;
     alarm_offset = -1;
@@ -781,7 +851,6 @@ module tb_keygen
     u_resp.flush();
     rst_ni = 1'b1;
     wait_cycles(2);
-    clear_expected = 1'b0;
     if (irq !== 1'b0 || key_valid !== 1'b0 || key !== '0 || resp_ready !== 1'b0 ||
         rng_ready !== 1'b0) begin
       fail({what, ": irq_o, the key port or a ready not cleared by reset"});
@@ -1540,7 +1609,6 @@ module tb_keygen
       u_resp.flush();
       foreach (c.resp[j]) u_resp.push(c.resp[j], j == RespWords - 1 || j % 8 == 7);
       u_resp.clear_stats();
-      clear_expected = 1'b1;
       wr(AdrCtrl, CtrlReconstruct);
       at = tb_kg_below(seed_state, 700);
       wait_cycles(at);
@@ -1871,24 +1939,48 @@ module tb_keygen
     if (last_err != ErrNone) fail("restored helper data fails");
   endtask
 
-  // Registered KEY_CLEAR (section 14): accepted in the cycle before the
-  // completing edge, it clears at that edge and no key is released; accepted
-  // in the completing cycle, the key is valid for one cycle.
+  // KEY_CLEAR at the completing edge (section 14): a clear wins over a load
+  // at the same edge, so a KEY_CLEAR accepted in the cycle before the
+  // completing edge (k 0) or in the completing cycle (k 1) leaves the key
+  // unreleased: key_valid_o stays low, key_o 0, the consumer takes nothing.
+  // Accepted in the key's first valid cycle (k 2), the key is offered in that
+  // cycle only: the consumer takes it once, key_o keeps it in the next cycle
+  // with key_valid_o low and is 0 from the cycle after.
   task automatic test_key_clear_timing();
     bit [31:0] w[$];
+    bit [31:0] w_masked[] = new[RespWords];
     bit [23:0] key_id;
+    bit [255:0] expected;
+    bit [31:0] status;
     cmd_t c;
     ack_enable = 1'b0;
     key_id = 24'(tb_kg_next(seed_state));
     enroll(key_id, w, "enrollment");
-    for (int k = 0; k < 2; k++) begin
-      longint  t;
-      longint  before_releases;
+    foreach (w_masked[j]) w_masked[j] = w[j];
+    w_masked[RespWords-1] &= 32'hFFFF_FFFF >> REP_LEN;
+    expected = true_key(w_masked, key_id);
+    // The enrolled key goes first, so that only the command's key can be offered.
+    wr(AdrCtrl, CtrlKeyClear);
+    wait_cycles(2);
+    for (int k = 0; k < 3; k++) begin
+      longint t;
+      longint done_cycle;
+      int unsigned releases_before;
+      int unsigned takes_before;
+      string what;
       wb_rsp_t rsp;
+      what = k == 2 ? "KEY_CLEAR in the key's first valid cycle" :
+          (k == 1 ? "KEY_CLEAR in the completing cycle" :
+           "KEY_CLEAR in the cycle before the completing edge");
       c = new_cmd(1);
       c.resp = w;
-      c.clear_at_load = k == 0;
-      before_releases = releases;
+      c.clear_at_load = k < 2;
+      releases_before = releases;
+      takes_before = takes;
+      consumer_mode = k < 2 ? 2 : 1;
+      if (k == 2) consumer_keys.push_back(expected);
+      t = -1;
+      trace_on = 1'b1;
       fork
         begin
           // The last response word transfers at T; the command completes at
@@ -1898,22 +1990,135 @@ module tb_keygen
           wait (u_resp.transfers >= RespWords);
           t = u_resp.last_transfer_cycle;
           wait_until(t + ReconLatency - 3 + k);
-          clear_expected = 1'b1;
           u_wb.write(AdrCtrl, CtrlKeyClear, 4'hF, rsp);
-          if (rsp.accept_cycle != t + ReconLatency - 2 + k) begin
-            fail($sformatf("KEY_CLEAR accepted at T+%0d", rsp.accept_cycle - t));
+          if (rsp.err || rsp.accept_cycle != t + ReconLatency - 2 + k) begin
+            fail($sformatf("%s: accepted at T+%0d (err %0d)", what, rsp.accept_cycle - t, rsp.err));
           end
         end
       join_none
       kg_dpi_set_key_id(model, int'(key_id));
-      run_command(c, 1'b0, $sformatf("KEY_CLEAR %0d cycles before key_valid", 2 - k));
-      wait_cycles(3);
-      clear_expected = 1'b0;
-      if (last_err != ErrNone) fail("reconstruction with KEY_CLEAR failed");
-      if (key_valid !== 1'b0) fail("key still valid after KEY_CLEAR");
-      if (k == 0 && releases != before_releases) fail("key released although cleared at its load");
-      if (k == 1 && releases != before_releases + 1) fail("key not released for one cycle");
+      run_command(c, 1'b0, what);
+      wait_cycles(6);
+      trace_on = 1'b0;
+      if (last_err != ErrNone) fail({what, ": the reconstruction failed"});
+      // The completing cycle.
+      done_cycle = t + ReconLatency - 1;
+      if (k < 2) begin
+        for (longint n = done_cycle - 1; n <= done_cycle + 5; n++) expect_port(n, 1'b0, '0, what);
+        if (releases != releases_before) fail({what, ": the key was released"});
+        if (takes != takes_before) fail({what, ": the consumer took a key"});
+      end else begin
+        expect_port(done_cycle, 1'b0, '0, what);
+        expect_port(done_cycle + 1, 1'b1, expected, what);
+        expect_port(done_cycle + 2, 1'b0, expected, what);
+        for (longint n = done_cycle + 3; n <= done_cycle + 5; n++) expect_port(n, 1'b0, '0, what);
+        if (releases != releases_before + 1) fail({what, ": the key was not released once"});
+        if (takes != takes_before + 1 || take_cycle != done_cycle + 1) begin
+          fail($sformatf(
+               "%s: %0d takes, the last in cycle %0d", what, takes - takes_before, take_cycle));
+        end
+      end
+      rd(AdrStatus, status);
+      if (status[1] !== 1'b0) fail({what, ": STATUS.KEY_VALID high"});
+      $display("%s: completing cycle %0d, port checked in cycles %0d to %0d, %0d takes", what,
+               done_cycle, k < 2 ? done_cycle - 1 : done_cycle, done_cycle + 5,
+               takes - takes_before);
+      consumer_mode = 0;
+      trace_valid.delete();
+      trace_key.delete();
     end
+    ack_enable = 1'b1;
+  endtask
+
+  // KEY_CLEAR and a start while a key is valid and not acknowledged (section
+  // 14), cycle by cycle, the CTRL write accepted in cycle A: key_valid_o high
+  // in A and low from A+1, key_o the key in A+1 and 0 from A+2, so the consumer
+  // takes the whole key at every edge up to the one closing A and never after.
+  // Then a KEY_CLEAR in the cycle of an acknowledge: both clear at once.
+  task automatic test_key_revoke();
+    bit [31:0] w[$];
+    bit [31:0] w_masked[] = new[RespWords];
+    bit [23:0] key_id;
+    bit [255:0] key_a;
+    bit [255:0] key_b;
+    bit [255:0] key_c;
+    bit [31:0] status;
+    longint a;
+    longint x;
+    wb_rsp_t rsp;
+    ack_enable = 1'b0;
+    key_id = 24'(tb_kg_next(seed_state));
+    enroll(key_id, w, "enrollment");
+    foreach (w_masked[j]) w_masked[j] = w[j];
+    w_masked[RespWords-1] &= 32'hFFFF_FFFF >> REP_LEN;
+    key_a = true_key(w_masked, key_id);
+    key_b = true_key(w_masked, key_id ^ 24'h1);
+    key_c = true_key(w_masked, key_id ^ 24'h2);
+    // The enrolled key, held: every take gives it.
+    consumer_mode = 1;
+    consumer_key = key_a;
+    trace_on = 1'b1;
+    wait_cycles(1 + tb_kg_below(seed_state, 40));
+    if (key_valid !== 1'b1) fail("enrolled key not held without an acknowledge");
+    // KEY_CLEAR.
+    u_wb.write(AdrCtrl, CtrlKeyClear, 4'hF, rsp);
+    if (rsp.err) fail("ERR on KEY_CLEAR");
+    a = rsp.accept_cycle;
+    wait_cycles(4);
+    expect_port(a - 1, 1'b1, key_a, "KEY_CLEAR while valid");
+    expect_port(a, 1'b1, key_a, "KEY_CLEAR while valid");
+    expect_port(a + 1, 1'b0, key_a, "KEY_CLEAR while valid");
+    for (longint n = a + 2; n <= a + 4; n++) expect_port(n, 1'b0, '0, "KEY_CLEAR while valid");
+    if (take_cycle != a)
+      fail($sformatf("KEY_CLEAR while valid: last take in cycle %0d", take_cycle));
+    rd(AdrStatus, status);
+    if (status[1] !== 1'b0) fail("STATUS.KEY_VALID high after KEY_CLEAR");
+    $display("KEY_CLEAR while valid: accepted in cycle %0d, port checked in cycles %0d to %0d", a,
+             a - 1, a + 4);
+    trace_valid.delete();
+    trace_key.delete();
+    // A start while a key is valid: key_b held, then a reconstruction for
+    // another KEY_ID started over it, which releases key_c.
+    consumer_keys.push_back(key_b);
+    reconstruct(w, w, key_id ^ 24'h1, "key held");
+    if (last_err != ErrNone || released_key !== key_b)
+      fail("reconstruction of the held key failed");
+    wait_cycles(1 + tb_kg_below(seed_state, 40));
+    if (key_valid !== 1'b1) fail("reconstructed key not held");
+    consumer_keys.push_back(key_c);
+    reconstruct(w, w, key_id ^ 24'h2, "start with a key held");
+    if (last_err != ErrNone || released_key !== key_c)
+      fail("reconstruction over a held key failed");
+    a = last_start_cycle;
+    expect_port(a - 1, 1'b1, key_b, "start while valid");
+    expect_port(a, 1'b1, key_b, "start while valid");
+    expect_port(a + 1, 1'b0, key_b, "start while valid");
+    for (longint n = a + 2; n < release_cycle; n++) expect_port(n, 1'b0, '0, "start while valid");
+    expect_port(release_cycle, 1'b1, key_c, "start while valid");
+    $display("start while valid: accepted in cycle %0d, port checked in cycles %0d to %0d", a,
+             a - 1, release_cycle);
+    trace_valid.delete();
+    trace_key.delete();
+    // KEY_CLEAR accepted in the cycle of an acknowledge of key_c: key_valid_o
+    // and key_o clear together at the edge closing it.
+    wait_cycles(1 + tb_kg_below(seed_state, 40));
+    x = cycle_q;
+    ack_at_cycle = x + 1;
+    u_wb.write(AdrCtrl, CtrlKeyClear, 4'hF, rsp);
+    a = rsp.accept_cycle;
+    wait_cycles(3);
+    if (rsp.err || a != x + 1) fail($sformatf("KEY_CLEAR with an acknowledge accepted in %0d", a));
+    expect_port(a, 1'b1, key_c, "KEY_CLEAR with an acknowledge");
+    for (longint n = a + 1; n <= a + 3; n++)
+      expect_port(n, 1'b0, '0, "KEY_CLEAR with an acknowledge");
+    if (take_cycle != a - 1) begin
+      fail($sformatf("KEY_CLEAR with an acknowledge: last take in cycle %0d", take_cycle));
+    end
+    $display("KEY_CLEAR with an acknowledge: accepted in cycle %0d, port checked to cycle %0d", a,
+             a + 3);
+    ack_at_cycle = -1;
+    trace_on = 1'b0;
+    consumer_mode = 0;
     ack_enable = 1'b1;
   endtask
 
@@ -1958,9 +2163,7 @@ module tb_keygen
                      sel: 4'hF});
       repeat (RespWords + 120 + HashCheckCycles + HashKeyCycles + 40 * u_rng.stall_permille / 100)
       reqs.push_back('{we: 1'b0, adr: AdrStatus, data: 32'h0, sel: 4'hF});
-      clear_expected = 1'b1;
       host_burst(reqs, rsps);
-      clear_expected = 1'b0;
       wait (irq === 1'b1);
       wait_cycles(2);
       start  = rsps[0].accept_cycle;
@@ -2026,10 +2229,8 @@ module tb_keygen
     rd(AdrStatus, status);
     if (status[1] !== 1'b1) fail("STATUS.KEY_VALID low with a key");
     // KEY_CLEAR.
-    clear_expected = 1'b1;
     wr(AdrCtrl, CtrlKeyClear);
     wait_cycles(1);
-    clear_expected = 1'b0;
     if (key_valid !== 1'b0 || key !== '0) fail("KEY_CLEAR did not clear the key");
     rd(AdrStatus, status);
     if (status[1] !== 1'b0) fail("STATUS.KEY_VALID high after KEY_CLEAR");
@@ -2077,6 +2278,7 @@ module tb_keygen
       "reset": test_reset(count);
       "key": test_key();
       "key_clear": test_key_clear_timing();
+      "key_revoke": test_key_revoke();
       "reset_phases": test_reset_phases();
       "start": test_start();
       "phases": test_phases();
