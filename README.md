@@ -257,8 +257,13 @@ message.
   assertions: one command at a time, key_valid only after matching check
   words, zeroize after every command end, the 83-cycle decoder schedule, the
   key cleared on acknowledge; each also a bound concurrent assertion.
-- `make mutants`: 30 one-line faults (seed 7229, 16 in control logic): 29
-  caught by a bench, 1 waived with its reason in the table.
+- `make mutants` (its key generator table, as `run_mutants.py --blocks
+  keygen` runs it): 30 one-line faults (seed 7229, 16 in control logic): 5
+  killed, 0 equivalent, 0 waived, 0 survived, 25 failed. The 25 name
+  directed/r5_flow, whose unmutated run fails: its check that `key_o` is 0
+  while `key_valid_o` is low predates the key port's one-cycle delay of the
+  clear after KEY_CLEAR or a start (key generator specification section
+  14). Each of the 25 mutant runs fails by a check before that point.
 - `make pnr-keygen` and `make pnr-report-keygen` (outside CI): ASAP7 at 400
   MHz with a minimum and a maximum delay on every port, every net routed, no
   DRC violation, setup and hold met at WC and BC over every path, port paths
@@ -595,8 +600,6 @@ Key generator:
 - A KEY_CLEAR accepted in a command's completing cycle leaves `key_valid_o`
   high for one cycle. A misaligned stream whose last word happens to carry
   `resp_last_i` passes FRAMING and fails later with DECODE or CHECK.
-- Planted fault K09 (an extra helper-RAM read in enrollment's RESP phase) is
-  waived without an equivalence proof (reason in tests/mutants/keygen.tsv).
 - The coverage points missed: the Chien search's eight-roots-in-one-step term
   and its branch, and two wait-counter bits no timeout sets.
 - The unit benches list their checker files one by one and do not run the
