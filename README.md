@@ -253,17 +253,14 @@ message.
   test plan's one unreachable point (a key load while a key is valid) is an
   assertion of the cover module instead.
 - `make formal`: 9 proofs by k-induction (FSM and CSRs at REP_LEN 5, 1 and
-  15; decoder schedule; key register; the whole block at REP_LEN 5), 108
+  15; decoder schedule; key register; the whole block at REP_LEN 5), 117
   assertions: one command at a time, key_valid only after matching check
   words, zeroize after every command end, the 83-cycle decoder schedule, the
-  key cleared on acknowledge; each also a bound concurrent assertion.
+  key cleared on acknowledge, the key never changing at an edge at which a
+  consumer may take it; each also a bound concurrent assertion.
 - `make mutants` (its key generator table, as `run_mutants.py --blocks
-  keygen` runs it): 30 one-line faults (seed 7229, 16 in control logic): 5
-  killed, 0 equivalent, 0 waived, 0 survived, 25 failed. The 25 name
-  directed/r5_flow, whose unmutated run fails: its check that `key_o` is 0
-  while `key_valid_o` is low predates the key port's one-cycle delay of the
-  clear after KEY_CLEAR or a start (key generator specification section
-  14). Each of the 25 mutant runs fails by a check before that point.
+  keygen` runs it): 30 one-line faults (seed 7229, 16 in control logic): 30
+  killed, 0 equivalent, 0 waived, 0 survived.
 - `make pnr-keygen` and `make pnr-report-keygen` (outside CI): ASAP7 at 400
   MHz with a minimum and a maximum delay on every port, every net routed, no
   DRC violation, setup and hold met at WC and BC over every path, port paths
@@ -597,11 +594,12 @@ Key generator:
   ENROLL completes over a shifted w. The recovery is a reset of the
   controller, with the blocks that share its reset, before the next command
   (key generator specification section 17). Found by a review; no test.
-- A KEY_CLEAR accepted in a command's completing cycle leaves `key_valid_o`
-  high for one cycle. A misaligned stream whose last word happens to carry
+- A misaligned stream whose last word happens to carry
   `resp_last_i` passes FRAMING and fails later with DECODE or CHECK.
-- The coverage points missed: the Chien search's eight-roots-in-one-step term
-  and its branch, and two wait-counter bits no timeout sets.
+- The coverage points missed: the Chien search's count saturation term and
+  its branch (set only by 16 roots in one step, while a decoder locator has at
+  most 8: unreachable, a guard left in the RTL), and two wait-counter bits no
+  timeout sets.
 - The unit benches list their checker files one by one and do not run the
   new property modules; the top, ctrl and directed benches do.
 - The enrollment half of the checker "key only after a matching check value"
