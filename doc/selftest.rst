@@ -906,3 +906,9 @@ ram (``puf_ram_1r1w``). All units take ``clk_i`` and ``rst_ni``.
   hand-over condition, at most one evaluation outstanding, the self-test
   launches only while OWNER = 1, busy, pass and fail never two at a time, one
   Wishbone response per request.
+
+Gate level (``make gate``, outside CI): the synthesized netlist (the layout
+run's or the OpenROAD flow's synth step) runs the top bench's N_STAGES 64,
+EVAL_CYCLES 4 runs (the netlist's parameters) against the model, and from
+unknown flop values reset alone makes every flop with a reset and every
+output known; the result RAM array is the only one without reset.

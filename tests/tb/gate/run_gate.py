@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Gate-level checks of each block's synthesized netlist (make gate).
 
-Per block (controller, health, keygen; --block to choose), on the netlist
-given by --netlist, or else found in --flow-dir, in the block's make pnr-*
-folder, or else made by the OpenROAD flow's synth step in build/gate/<block>/synth
+Per block (controller, health, keygen, selftest; --block to choose), on the
+netlist given by --netlist, or else found in --flow-dir, in the block's make
+pnr-* folder, or else made by the OpenROAD flow's synth step in build/gate/<block>/synth
 (re-run when an RTL file of the block is newer than its netlist):
 - structure: every flop cell is listed; a flop with an asynchronous reset
   must have one of RESETN/SETN driven by rst_ni (through buffers) and the
@@ -54,6 +54,10 @@ BLOCKS = {
                    config="flow/keygen/config.mk", pnr="build/keygen_pnr", id_addr=0x000,
                    id_value=0x4B47_0100, probe="u_csr.csr_irq_status_q[0]",
                    bench_f="tests/tb/keygen/top/build_r5.f"),
+    "selftest": dict(top="puf_selftest", rtl_f="rtl/selftest/puf_selftest.f",
+                     config="flow/selftest/config.mk", pnr="build/selftest_pnr",
+                     id_addr=0x000, id_value=0x5354_0100, probe="u_seq.seq_mux_owner_o",
+                     bench_f="tests/tb/selftest/top/build_n64.f"),
 }
 # The synthesized netlist of the flow (older and newer names) and the routed one.
 SYNTH_NETLISTS = ["1_2_yosys.v", "1_synth.v"]
