@@ -118,9 +118,10 @@ It ends with the summed 'N passed, N failed' of every step.
 Outside CI: `make pnr` (OpenROAD flow, `$FLOW_HOME`, results in build/pnr),
 `make pnr-report` (reads its reports and fails on a miss), and the same pair
 for each companion block (`make pnr-health`, `pnr-keygen`, `pnr-selftest`,
-`pnr-link`, `pnr-auth` with `make pnr-report-<block>`); `make gate` (each
-block's synthesized netlist from its layout folder or from the flow's synth
-step).
+`pnr-link`, `pnr-auth` with `make pnr-report-<block>`); `make gate` (the
+synthesized and routed netlists of the controller, the health monitor, the
+key generator and the self-test, from each layout folder or else from the
+flow's synth step; the link and the authentication sequencer have no entry).
 
 Tools used where the machine image puts them: Verilator 5.052, slang, Verible,
 Yosys with read_slang, SymbiYosys, eqy, Yices, gcc, python3, Icarus and
@@ -173,9 +174,10 @@ Controller:
 - `make pnr` and `make pnr-report` (outside CI): this RTL through the
   OpenROAD flow on ASAP7 at 400 MHz with a minimum and a maximum delay on
   every port (flow/sojourn_puf.sdc: the budgets of ports wired to other
-  blocks add up to the period with theirs, and the macro's r1..r3 and done
-  are bounded to a period less 500 ps instead of a false path, specification
-  section 15): every net routed, no router DRC violation, setup and hold met
+  blocks add up to the period with theirs; the macro inputs reach their
+  ports by 20 % of the period, done reaches its first synchronizer flop
+  within 25 % and r1..r3 within a period less 500 ps, the port budget of the
+  macro contract, specification sections 4 and 15): every net routed, no router DRC violation, setup and hold met
   at the WC and BC corners over every path, port paths included (figures
   below). `make gate` on this layout: the synthesized and the routed
   netlists each have every reset pin on `rst_ni` (through the buffers that
@@ -291,10 +293,17 @@ with the model. The fault/test matrix of doc/selftest.rst section 10 is
 measured over 16 chips per fault in the model's self-test. `make
 pnr-selftest` and `make pnr-report-selftest` (outside CI): ASAP7 at 400 MHz
 with a minimum and a maximum delay on every port (the multiplexer's share of
-the controller-to-macro path 30 % of the period less the uncertainty, the
-macro's r1..r3 and done bounded to a period less 500 ps), every net routed,
-no DRC violation, setup and hold met at WC and BC over every path, port paths
-included (figures below).
+the controller-to-macro path 20 % of the period less the uncertainty, every
+macro input at its port by 40 %, done at its first synchronizer flop within
+25 % and r1..r3 within a period less 500 ps: doc/selftest.rst section 17),
+every net routed, no DRC violation, setup and hold met at WC and BC over
+every path, port paths included (figures below). `make gate` on that layout
+(outside CI; the synthesized and the routed netlists, at N_STAGES 64 and
+EVAL_CYCLES 4): every reset pin driven by `rst_ni`, the flops without reset
+are the result RAM array, reset from unknown values leaves every reset flop
+and every output known, both probes (on the OWNER flop) caught, and the top
+bench's eight N_STAGES 64 runs against the model pass on each netlist: 24
+passed, 0 failed.
 
 Link (`puf_link`, doc/link.rst): RTL with checkers: receiver (glitch filter,
 auto-baud on the preamble, edge classification, resynchronization),
@@ -447,13 +456,13 @@ head reset in each phase of the field story followed by a good session.
 | the same, health monitor | 100 % / 100 % / 100 % / 47 of 47 | 90 % / 90 % / 90 % / all | `make coverage` |
 | the same, key generator | 100 % / 99.6 % / 99.5 % / 80 of 80 | 90 % / 90 % / 90 % / all | `make coverage` |
 | the same, self-test, link and authentication (not yet held to the targets) | self-test 98.9 % / 100 % / 100 % / none written; link 99.1 % / 96.9 % / 96.5 % / none written; authentication 99.2 % / 99.6 % / 99.3 % / none written | 90 % / 90 % / 90 % / all | `make coverage` |
-| self-test layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 16,376 of 16,376, 0, +258.54 ps, +4.77 ps | all, 0, >= 0, >= 0 | `make pnr-selftest`, `make pnr-report-selftest` |
-| self-test area, standard cells after routing (without fill) | 2,167.3 um^2, 17,144 cells | | `make pnr-selftest`, `make pnr-report-selftest` |
-| controller layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed | 14,110 of 14,110 | all | `make pnr`, `make pnr-report` |
+| self-test layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 16,366 of 16,366, 0, +141.40 ps, +5.57 ps | all, 0, >= 0, >= 0 | `make pnr-selftest`, `make pnr-report-selftest` |
+| self-test area, standard cells after routing (without fill) | 2,167.7 um^2, 17,134 cells | | `make pnr-selftest`, `make pnr-report-selftest` |
+| controller layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed | 14,114 of 14,114 | all | `make pnr`, `make pnr-report` |
 | router DRC violations | 0 | 0 | `make pnr`, `make pnr-report` |
-| setup worst slack after routing, WC corner | +251.73 ps | >= 0 | `make pnr`, `make pnr-report` |
-| hold worst slack after routing, BC corner | +4.62 ps | >= 0 | `make pnr`, `make pnr-report` |
-| controller area, standard cells after routing (without fill) | 1,873.7 um^2, 14,872 cells | | `make pnr`, `make pnr-report` |
+| setup worst slack after routing, WC corner | +62.65 ps | >= 0 | `make pnr`, `make pnr-report` |
+| hold worst slack after routing, BC corner | +4.13 ps | >= 0 | `make pnr`, `make pnr-report` |
+| controller area, standard cells after routing (without fill) | 1,873.7 um^2, 14,870 cells | | `make pnr`, `make pnr-report` |
 | key generator layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 38,711 of 38,711, 0, +13.25 ps, +3.61 ps | all, 0, >= 0, >= 0 | `make pnr-keygen`, `make pnr-report-keygen` |
 | key generator area, standard cells after routing (without fill) | 5,026.6 um^2, 40,367 cells | | `make pnr-keygen`, `make pnr-report-keygen` |
 | link layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 17,939 of 17,939, 0, +135.97 ps, +1.25 ps | all, 0, >= 0, >= 0 | `make pnr-link`, `make pnr-report-link` |
@@ -513,9 +522,10 @@ Controller:
   flow/config.mk: with minimum delays on the ports, hold repair buffers every
   input against the ideal clock (the minimum input delay is a flop's
   clock-to-output, not the driving block's clock insertion delay), which
-  costs area (1,873.7 um^2 against 1,834.6 with the earlier constraints) and
-  setup slack (+251.73 ps against +467.16). The hold margin left is a few
-  picoseconds, on sequencer flop-to-flop paths.
+  costs area (1,873.7 um^2 against 1,834.6 without minimum port delays) and
+  setup slack. The worst setup path is now launch's flop to `puf_launch_o`
+  (+62.65 ps within the 20 % that the macro port budget gives). The hold margin left is a few picoseconds, on sequencer
+  flop-to-flop paths.
 - The gate-level runs are zero-delay and functional (no SDF), at the default
   parameters only. In the controller's gate run the 33 response-FIFO
   read-register flops (which have a reset) become unknown after reset,
