@@ -482,6 +482,15 @@ tests/known_issues.txt, where the bench runner reads them.
 
 Controller:
 
+- The macro contract holds at the macro's pins with less than a full period
+  of challenge set-up: the schedule registers the next challenge one edge
+  before launch (no earlier edge fits EVAL_CYCLES+4), and the port budget
+  lets a challenge bit reach the self-test's port 40 % of a period after
+  that edge, so the macro gets one period less that skew (1.5 ns at 400 MHz,
+  2.0 ns from the controller alone) less the wiring's difference, and must
+  raise done within EVAL_CYCLES-1 periods of launch (specification section
+  4). lint-sdc checks the budget arithmetic on the SDC files; no check sees
+  the integrator's wiring.
 - UNRELIABLE mode (vote only when the screen flags the first evaluation
   unreliable) does not reach 95 % final-response reliability at any V up to
   1023 in the model (0.783 with early exit, 0.793 without, at V = 1023): one
