@@ -974,7 +974,8 @@ offset         name            access  fields (reset value 0 unless noted)
 CTRL is not stored: each accepted CTRL write's actions are registered and
 take effect at the edge closing the cycle after its acceptance (cycle A+1 for
 a write accepted in cycle A), so no path runs from the Wishbone inputs into
-the command FSM or the key (only into ``key_valid_o``'s flop, section 14):
+the command FSM (a KEY_CLEAR or a start reaches ``key_valid_o``'s flop and
+the key's load enable in cycle A, section 14):
 
 * while not busy, ENROLL or RECONSTRUCT starts the command: BUSY from cycle
   A+1 (the start cycle), the FSM's start at the edge closing A+1 (section

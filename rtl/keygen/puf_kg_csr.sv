@@ -86,9 +86,9 @@ module puf_kg_csr
   assign csr_wr_rng_timeout = host_csr_req_i.wr && (host_csr_req_i.sel == KG_CSR_RNG_TIMEOUT);
 
   // CTRL requests are registered, so no path runs from the Wishbone inputs
-  // into the command FSM or the key itself (only into the key port's valid
-  // flop, below): each request flop is high for the one cycle after the
-  // write's acceptance. Busy (from the FSM's status)
+  // into the command FSM (only the key revoke, below, reaches the key port's
+  // valid flop and the key's load enable): each request flop is high for the
+  // one cycle after the write's acceptance. Busy (from the FSM's status)
   // covers that cycle of a start. The host interface refuses a start while
   // busy and a write with both starts; the gates here keep each request to
   // its own state regardless.
