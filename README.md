@@ -270,8 +270,8 @@ message.
 - `make gate` on that layout (outside CI; the synthesized and the routed
   netlists): every reset pin driven by `rst_ni`, the flops without reset are
   the helper RAM array, reset from unknown values leaves every reset flop
-  known, both probes caught, 14 top-bench runs at REP_LEN 5 against the
-  model pass on each netlist: 36 passed, 0 failed.
+  known, both probes caught, 15 top-bench runs at REP_LEN 5 against the
+  model pass on each netlist: 38 passed, 0 failed.
 
 Self-test (`puf_selftest`, doc/selftest.rst): RTL with checkers: the AND-OR
 multiplexer on the macro inputs with the ownership hand-over rule, a 127-bit
@@ -463,8 +463,8 @@ head reset in each phase of the field story followed by a good session.
 | setup worst slack after routing, WC corner | +62.65 ps | >= 0 | `make pnr`, `make pnr-report` |
 | hold worst slack after routing, BC corner | +4.13 ps | >= 0 | `make pnr`, `make pnr-report` |
 | controller area, standard cells after routing (without fill) | 1,873.7 um^2, 14,870 cells | | `make pnr`, `make pnr-report` |
-| key generator layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 38,711 of 38,711, 0, +13.25 ps, +3.61 ps | all, 0, >= 0, >= 0 | `make pnr-keygen`, `make pnr-report-keygen` |
-| key generator area, standard cells after routing (without fill) | 5,026.6 um^2, 40,367 cells | | `make pnr-keygen`, `make pnr-report-keygen` |
+| key generator layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 38,976 of 38,976, 0, +6.25 ps, +4.92 ps | all, 0, >= 0, >= 0 | `make pnr-keygen`, `make pnr-report-keygen` |
+| key generator area, standard cells after routing (without fill) | 5,039.5 um^2, 40,622 cells | | `make pnr-keygen`, `make pnr-report-keygen` |
 | link layout, ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 17,939 of 17,939, 0, +135.97 ps, +1.25 ps | all, 0, >= 0, >= 0 | `make pnr-link`, `make pnr-report-link` |
 | link area, standard cells after routing (without fill) | 2,414.7 um^2, 18,810 cells | | `make pnr-link`, `make pnr-report-link` |
 | authentication layout (ROLE HEAD), ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 32,771 of 32,771, 0, +22.84 ps, +0.57 ps | all, 0, >= 0, >= 0 | `make pnr-auth`, `make pnr-report-auth` |
@@ -591,12 +591,13 @@ Health monitor:
 
 Key generator:
 
-- Layout (`make pnr-keygen`, outside CI, 10 ps hold repair margin): the
-  third run, the first with this release's port constraints, is the first
-  routed result (the two before were stopped in detailed routing for time).
-  Its setup margin is small, +13.25 ps on the Wishbone write address to the
-  helper RAM's row enables (within the host's 70 % of the period, through
-  the hold buffers that the minimum input delay puts on the address).
+- Layout (`make pnr-keygen`, outside CI, 10 ps hold repair margin): its
+  setup margin is small, +6.25 ps on the Wishbone address through the key
+  revoke to the key register's load enable (256 flops; within the host's
+  70 % of the period, through the hold buffers that the minimum input delay
+  puts on the address). A key load that did not depend on the revoke would
+  take that path out, at the cost of a key that shows for one cycle with
+  `key_valid_o` low after a KEY_CLEAR in the completing cycle; not tried.
 - Fed by the controller, reconstructions fail where a chip has a marginal
   stage-1 bit: its flip changes the feedback and with it the whole response,
   beyond what the code corrects. The bench's counts are one chip per run and
