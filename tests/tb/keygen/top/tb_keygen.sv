@@ -513,6 +513,21 @@ module tb_keygen
     return d;
   endfunction
 
+  // The key that a reconstruction of the enrolled w releases for a KEY_ID:
+  // the bits of the last word at and above W_BITS are 0 in M_K (section 4).
+  function automatic bit [255:0] enrolled_key(input bit [31:0] w[$], input bit [23:0] key_id);
+    bit [31:0] w_masked[] = new[RespWords];
+    foreach (w_masked[j]) w_masked[j] = w[j];
+    w_masked[RespWords-1] &= 32'hFFFF_FFFF >> REP_LEN;
+    return true_key(w_masked, key_id);
+  endfunction
+
+  // Forgets the traced port cycles.
+  function automatic void trace_clear();
+    trace_valid.delete();
+    trace_key.delete();
+  endfunction
+
   // Runs one command on DUT and model and compares everything observable:
   // ERR_CODE, STATUS, CORRECTIONS, IRQ_STATUS, the words each stream gave,
   // the key port, and (check_buffer) the helper buffer.
@@ -911,16 +926,13 @@ module tb_keygen
   task automatic reconstruct(input bit [31:0] w[$], input bit [31:0] w_noisy[$],
                              input bit [23:0] key_id, input string what);
     cmd_t c;
-    bit [31:0] w_masked[] = new[RespWords];
     bit [255:0] expected;
     c = new_cmd(1);
     c.resp = w_noisy;
     wr(AdrKeyId, 32'(key_id));
     kg_dpi_set_key_id(model, int'(key_id));
     run_command(c, 1'b0, what);
-    foreach (w_masked[j]) w_masked[j] = w[j];
-    w_masked[RespWords-1] &= 32'hFFFF_FFFF >> REP_LEN;
-    expected = true_key(w_masked, key_id);
+    expected = enrolled_key(w, key_id);
     if (last_err == ErrNone) begin
       if (released_key !== expected) fail({what, ": released key is not the enrolled key"});
       if (last_latency != ReconLatency) begin
@@ -1948,7 +1960,6 @@ module tb_keygen
   // with key_valid_o low and is 0 from the cycle after.
   task automatic test_key_clear_timing();
     bit [31:0] w[$];
-    bit [31:0] w_masked[] = new[RespWords];
     bit [23:0] key_id;
     bit [255:0] expected;
     bit [31:0] status;
@@ -1956,9 +1967,7 @@ module tb_keygen
     ack_enable = 1'b0;
     key_id = 24'(tb_kg_next(seed_state));
     enroll(key_id, w, "enrollment");
-    foreach (w_masked[j]) w_masked[j] = w[j];
-    w_masked[RespWords-1] &= 32'hFFFF_FFFF >> REP_LEN;
-    expected = true_key(w_masked, key_id);
+    expected = enrolled_key(w, key_id);
     // The enrolled key goes first, so that only the command's key can be offered.
     wr(AdrCtrl, CtrlKeyClear);
     wait_cycles(2);
@@ -2024,8 +2033,7 @@ module tb_keygen
                done_cycle, k < 2 ? done_cycle - 1 : done_cycle, done_cycle + 5,
                takes - takes_before);
       consumer_mode = 0;
-      trace_valid.delete();
-      trace_key.delete();
+      trace_clear();
     end
     ack_enable = 1'b1;
   endtask
@@ -2037,7 +2045,6 @@ module tb_keygen
   // Then a KEY_CLEAR in the cycle of an acknowledge: both clear at once.
   task automatic test_key_revoke();
     bit [31:0] w[$];
-    bit [31:0] w_masked[] = new[RespWords];
     bit [23:0] key_id;
     bit [255:0] key_a;
     bit [255:0] key_b;
@@ -2049,11 +2056,9 @@ module tb_keygen
     ack_enable = 1'b0;
     key_id = 24'(tb_kg_next(seed_state));
     enroll(key_id, w, "enrollment");
-    foreach (w_masked[j]) w_masked[j] = w[j];
-    w_masked[RespWords-1] &= 32'hFFFF_FFFF >> REP_LEN;
-    key_a = true_key(w_masked, key_id);
-    key_b = true_key(w_masked, key_id ^ 24'h1);
-    key_c = true_key(w_masked, key_id ^ 24'h2);
+    key_a = enrolled_key(w, key_id);
+    key_b = enrolled_key(w, key_id ^ 24'h1);
+    key_c = enrolled_key(w, key_id ^ 24'h2);
     // The enrolled key, held: every take gives it.
     consumer_mode = 1;
     consumer_key = key_a;
@@ -2075,8 +2080,7 @@ module tb_keygen
     if (status[1] !== 1'b0) fail("STATUS.KEY_VALID high after KEY_CLEAR");
     $display("KEY_CLEAR while valid: accepted in cycle %0d, port checked in cycles %0d to %0d", a,
              a - 1, a + 4);
-    trace_valid.delete();
-    trace_key.delete();
+    trace_clear();
     // A start while a key is valid: key_b held, then a reconstruction for
     // another KEY_ID started over it, which releases key_c.
     consumer_keys.push_back(key_b);
@@ -2097,8 +2101,7 @@ module tb_keygen
     expect_port(release_cycle, 1'b1, key_c, "start while valid");
     $display("start while valid: accepted in cycle %0d, port checked in cycles %0d to %0d", a,
              a - 1, release_cycle);
-    trace_valid.delete();
-    trace_key.delete();
+    trace_clear();
     // KEY_CLEAR accepted in the cycle of an acknowledge of key_c: key_valid_o
     // and key_o clear together at the edge closing it.
     wait_cycles(1 + tb_kg_below(seed_state, 40));
