@@ -695,15 +695,18 @@ Link:
 
 Authentication:
 
-- Layout (`make pnr-auth`, outside CI, 5 ps hold repair margin): the first
-  run with this release's port constraints stopped in clock tree synthesis
-  (RSZ-0060: 6,146 hold buffers, the flow's limit, with -98 ps left), since
-  hold repair buffers every input against the ideal clock; the second, with
-  no hold check on `key_i`, `id_h_i` and `provision_en_i` (held or static,
-  flow/auth/puf_auth.sdc gives why), inserted 3,120 and met every target.
-  The margins left are small: setup +22.84 ps (Wishbone address to the
-  interrupt flop, within the host's 70 %), hold +0.57 ps (a SHA-256 schedule
-  flop to its neighbour). `make gate` has no authentication entry.
+- Layout (`make pnr-auth`, outside CI, 5 ps hold repair margin): hold repair
+  against the ideal-clock minimum input delay on all 256 bits of `key_i`
+  exceeds the flow's hold buffer limit (RSZ-0060 in an earlier run), so
+  `key_i`'s hold is checked against the edge one period earlier
+  (set_multicycle_path -hold 1: the key generator never changes `key_o` at
+  an edge at which the sequencer takes it, key generator specification
+  section 14), and `id_h_i` and `provision_en_i` have no hold check (a
+  constant and a one-time bit changed only between sessions;
+  flow/auth/puf_auth.sdc). The margins left are small: setup +22.84 ps
+  (Wishbone address to the interrupt flop, within the host's 70 %), hold
+  +0.57 ps (a SHA-256 schedule flop to its neighbour). `make gate` has no
+  authentication entry.
 - No coverage test plan, proofs or planted faults yet; its coverage figures
   are printed by `make coverage` and not held to the targets. No planted
   fault has shown that the benches' own checks (without the bound checkers)
