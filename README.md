@@ -469,7 +469,7 @@ head reset in each phase of the field story followed by a good session.
 | link area, standard cells after routing (without fill) | 2,414.7 um^2, 18,810 cells | | `make pnr-link`, `make pnr-report-link` |
 | authentication layout (ROLE HEAD), ASAP7, 400 MHz, minimum and maximum delays on all ports: nets routed, DRC, WC setup, BC hold worst slack | 32,771 of 32,771, 0, +22.84 ps, +0.57 ps | all, 0, >= 0, >= 0 | `make pnr-auth`, `make pnr-report-auth` |
 | authentication area, standard cells after routing (without fill) | 4,238.0 um^2, 33,823 cells | | `make pnr-auth`, `make pnr-report-auth` |
-| CI wall time on this machine (8 cores, a clean clone, beside one layout run's detailed routing): test 2,886 s (611 bench runs; lint 75 s and elab 25 s beside it), coverage 9 s, formal 18 s, mutants 317 s; build/ at most 1,230 MB | 3,246 s | about 30 minutes, `make test` about 10 | `bash .ci/run` |
+| CI wall time on this machine (8 cores, a clean clone, beside one layout run's detailed routing): test 3,260 s (611 bench runs; lint 76 s and elab 40 s beside it), coverage 10 s, formal 15 s, mutants 231 s; build/ at most 1,195 MB | 3,518 s | about 30 minutes, `make test` about 10 | `bash .ci/run` |
 
 The reliability standard error at the vote counts found is 0.27 % to 0.29 %.
 
@@ -516,16 +516,16 @@ Controller:
   statistically. Counted per chip instead of per pair, PURE's standard error
   with early exit is 0.32 %, just over the 0.3 % the sample is sized for.
 - CI time: one `bash .ci/run` on a clean clone of this release, beside one
-  layout run's detailed routing (two router threads), took `make test`
-  2,886 s (611 bench runs and the model steps; lint 75 s and elab 25 s
-  beside it), coverage 9 s, formal 18 s, mutants 317 s: 3,246 s in all, with
-  build/ at most 1,230 MB. That is far over the ten minutes of `make test` and the half
+  layout run's detailed routing (six router threads), took `make test`
+  3,260 s (611 bench runs and the model steps; lint 76 s and elab 40 s
+  beside it), coverage 10 s, formal 15 s, mutants 231 s: 3,518 s in all, with
+  build/ at most 1,195 MB. That is far over the ten minutes of `make test` and the half
   hour of the whole run that the requirements aim at. The builds dominate
   (the authentication ARM bench's Verilator front end alone runs for over ten
   minutes; the link, system and authentication pair benches build at -O1 for
   their long runs), then the system bench's and the link pair bench's runs
   (one to four minutes of CPU each). Not measured on a quiet machine; earlier
-  runs took 2,417 s, 3,032 s and 3,754 s (loaded machines) and one ran out
+  runs took 3,246 s, 2,417 s, 3,032 s and 3,754 s (loaded machines) and one ran out
   of disk.
 - Layout (`make pnr`, outside CI) with the 10 ps hold repair margin of
   flow/config.mk: with minimum delays on the ports, hold repair buffers every
