@@ -148,7 +148,7 @@ module tb_kg_directed
 
   always @(posedge clk) begin
     revoke_accept_q <= wb_cyc && wb_stb && !wb_stall && wb_we && wb_adr == AdrCtrl &&
-        (wb_dat_m2s[3] || wb_dat_m2s[1:0] != 2'b00);
+        (wb_dat_m2s & (CtrlKeyClear | CtrlEnroll | CtrlReconstruct)) != 0;
   end
 
   always @(negedge clk) begin

@@ -207,7 +207,8 @@ module tb_keygen
   // revokes the key if it is not answered ERR (section 12.3).
   always @(posedge clk) begin
     revoke_accept_q <= wb_cyc === 1'b1 && wb_stb === 1'b1 && wb_stall === 1'b0 &&
-        wb_we === 1'b1 && wb_adr == AdrCtrl && (wb_dat_m2s[3] || wb_dat_m2s[1:0] != 2'b00);
+        wb_we === 1'b1 && wb_adr == AdrCtrl &&
+        (wb_dat_m2s & (CtrlKeyClear | CtrlEnroll | CtrlReconstruct)) != 0;
   end
 
   always @(negedge clk) begin
