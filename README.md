@@ -638,8 +638,8 @@ Key generator:
 Self-test:
 
 - Its layout (`make pnr-selftest`, 10 ps hold repair margin) met hold by
-  +4.77 ps at the fast corner (between two LFSR flops); one run with the
-  present constraints.
+  +5.57 ps at the fast corner, from a SEED0 register flop to the LFSR window
+  flop that it seeds.
 - Stages below FIRST (46 at N_STAGES 64) are not judged: a dead stage there
   is caught by no test at the reset limits, because in the additive delay
   model (delay offset 10 against stage weights of sigma 1) its reliable flips
